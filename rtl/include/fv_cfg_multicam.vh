@@ -1,0 +1,26 @@
+// Fulmar-VENC configuration constants: multi-camera.
+// Included inside the fv_venc_multicam wrapper; fv_cfg_sensor.vh defines the same
+// names for the sensor-node configuration. Derived values sit in fv_cfg_derived.vh.
+localparam integer CFG_NUM_CH           = 8;     // channels (descriptor rings)
+localparam integer CFG_MAX_WIDTH        = 4096;  // luma pixels, coded width limit
+localparam integer CFG_MAX_HEIGHT       = 2304;  // luma pixels, coded height limit
+localparam integer CFG_P_SR_X           = 128;   // P search range, +/- full-pel
+localparam integer CFG_P_SR_Y           = 64;
+localparam integer CFG_B_SR_X           = 64;    // B search range per reference
+localparam integer CFG_B_SR_Y           = 32;
+localparam integer CFG_IME_CAND         = 16;    // coarse candidates per cycle
+localparam integer CFG_RFC_BANKS        = 16;    // belt banks (4x4 partitions)
+localparam integer CFG_BELT_BYTES       = 131072;// luma belt store
+localparam integer CFG_P_BELT_ROWS      = 256;   // P belt: rows x pixels
+localparam integer CFG_P_BELT_COLS      = 512;
+localparam integer CFG_B_BELT_ROWS      = 160;   // B belts (L0, L1), each rows x pixels
+localparam integer CFG_B_BELT_COLS      = 400;
+localparam integer CFG_GROUP_ROWS       = 4;     // MB rows per group
+localparam integer CFG_GROUP_SKEW       = 2;     // wavefront skew in MB columns
+localparam integer CFG_ROWS_IN_TURN     = 0;     // 1: code the rows of a group in turn
+localparam integer CFG_AXI_DATA_W       = 128;
+localparam integer CFG_AXI_ADDR_W       = 40;
+localparam integer CFG_AXI_ID_W         = 4;
+localparam integer CFG_MAX_RD_OUT       = 32;    // AXI reads outstanding
+localparam integer CFG_MAX_WR_OUT       = 16;    // AXI writes outstanding
+localparam integer CFG_FRAMES_IN_FLIGHT = 4;
