@@ -1,0 +1,222 @@
+===========
+Integration
+===========
+
+This page is for the SoC integrator: the ports of the block, its clocks and resets, the two
+shipped configurations, the memory software must provide, the bring-up sequence, the timing
+constraints expected at the boundary and the test mode.
+
+Ports of fv_venc
+================
+
+All AXI and APB signals follow the AMBA AXI4 and APB4 specifications. Widths come from the
+parameters (``AXI_ID_W`` = 4, ``AXI_ADDR_W`` = 40, ``AXI_DATA_W`` = 128 or 64,
+``APB_ADDR_W`` = 16).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 12 56
+
+   * - Port
+     - Dir
+     - Domain
+     - Function
+   * - ``core_clk``, ``core_rst_n``
+     - in
+     - core
+     - Core clock (500 MHz) and its active-low asynchronous reset
+   * - ``axi_aclk``, ``axi_aresetn``
+     - in
+     - AXI
+     - AXI clock (400 MHz) and its active-low asynchronous reset
+   * - ``PCLK``, ``PRESETn``
+     - in
+     - APB
+     - APB clock (100 MHz) and its active-low asynchronous reset
+   * - ``test_en``
+     - in
+     - static
+     - DFT: forces every clock-gate enable on and bypasses the reset synchronizers; 0 in
+       mission mode
+   * - ``irq``
+     - out
+     - APB
+     - Interrupt, level, active high, from a register (see doc/registers.rst)
+   * - ``m_axi_aw*``: ``id addr len size burst lock cache prot qos valid ready``
+     - out/in
+     - AXI
+     - AXI4 master write address channel (``awready`` in)
+   * - ``m_axi_w*``: ``data strb last valid ready``
+     - out/in
+     - AXI
+     - Write data channel (``wready`` in)
+   * - ``m_axi_b*``: ``id resp valid ready``
+     - in/out
+     - AXI
+     - Write response channel (``bready`` out)
+   * - ``m_axi_ar*``: ``id addr len size burst lock cache prot qos valid ready``
+     - out/in
+     - AXI
+     - Read address channel (``arready`` in)
+   * - ``m_axi_r*``: ``id data resp last valid ready``
+     - in/out
+     - AXI
+     - Read data channel (``rready`` out)
+   * - ``PSEL PENABLE PWRITE PADDR PWDATA PSTRB PPROT``
+     - in
+     - APB
+     - APB4 slave request; ``PPROT`` is ignored
+   * - ``PRDATA PREADY PSLVERR``
+     - out
+     - APB
+     - APB4 slave response
+
+AXI master behavior: incrementing bursts only, ``AxLOCK`` 0 (no exclusive access), one ID per
+internal client with responses reordered freely across IDs, at most ``CFG_MAX_RD_OUT`` reads
+and ``CFG_MAX_WR_OUT`` writes outstanding, ``AxQOS`` from ``CH_QOS`` of the owning channel. A
+read is issued only when its return buffer can take the whole burst, so ``rready`` stays high
+for accepted bursts; the interconnect may stall any channel. ``SLVERR`` and ``DECERR`` abort only
+the frame that owns the burst. Bursts do not cross 4 KB boundaries.
+
+Clocks and resets
+=================
+
+- Three clock domains, asynchronous to each other: core (``core_clk``), AXI (``axi_aclk``) and
+  APB (``PCLK``). The core clock must be at least as fast as ``PCLK`` (the register wait-state
+  bound depends on it); the AXI clock has no ratio constraint.
+- Every domain crossing inside the block goes through the common cells: asynchronous FIFOs with
+  Gray pointers between core and AXI, the request/acknowledge handshake synchronizer between APB
+  and core, two-flop synchronizers for quasi-static levels. The integrator adds none.
+- Each reset is active low and asynchronous on assertion; inside, ``fv_rst_sync`` deasserts it
+  synchronously to its own clock, two flops deep.
+- Assert the three resets together (power-on or a system reset) and keep all three asserted
+  until every clock runs and for at least 4 cycles of ``PCLK`` after that. Resetting one domain
+  alone while the others run is not supported: use ``CTRL.SOFT_RST``, which drains the AXI
+  interface before it resets the core and AXI domains.
+- Clocks may be gated off only while the block is idle (``GSTATUS.IDLE`` 1, no register access
+  in progress).
+
+Configurations
+==============
+
+Two configurations ship. Each is a wrapper with the ports of ``fv_venc`` and no logic of its own,
+which includes its configuration file and passes the values as parameters:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 28 28
+
+   * - Configuration
+     - Top module
+     - File list
+     - Constants
+   * - multi-camera
+     - ``fv_venc_multicam``
+     - ``rtl/fv_venc_multicam.f``
+     - ``rtl/include/fv_cfg_multicam.vh``
+   * - sensor-node
+     - ``fv_venc_sensor``
+     - ``rtl/fv_venc_sensor.f``
+     - ``rtl/include/fv_cfg_sensor.vh``
+
+Multi-camera: eight channels, widths to 4096, P search +/-128 by +/-64, B search +/-64 by +/-32
+per reference, 128 KB belt store, 128-bit AXI with 32 reads and 16 writes outstanding.
+Sensor-node: two channels, widths to 352, P search +/-16 by +/-8, four coarse candidates per
+cycle, four reference banks, 8 KB belt, 64-bit AXI with 4 reads and 4 writes outstanding.
+
+Select a configuration by its file list and top module, for example
+``verilator --lint-only -f rtl/fv_venc_sensor.f --top-module fv_venc_sensor``. File lists carry
+``+incdir+rtl/include`` and paths relative to the repository root, so tools run from there.
+``fv_venc`` checks its parameters at elaboration; other parameter sets elaborate only if they
+pass those checks and are not verified. Software reads the configuration from ``CFG0`` to
+``CFG4``.
+
+Memory requirements of the software
+===================================
+
+All addresses are encoder (AXI) addresses below 2^40. The layouts are in doc/formats.rst.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 12 28
+
+   * - Area (per channel)
+     - Size
+     - Alignment
+     - Registers
+   * - Descriptor ring
+     - ``CH_DESC_SIZE`` (2 to 65,535) times the descriptor size of doc/formats.rst
+     - 64 bytes
+     - ``CH_DESC_BASE_LO/HI``, ``CH_DESC_SIZE``
+   * - Row staging
+     - ``CH_STG_SLOT_CNT`` (4 to 255; 8 recommended, so that a group is dispatched while the
+       previous group's rows are packed) times ``CH_STG_SLOT_SIZE``; a slot holds one MB row's
+       CAVLC output: at least 400 bytes (3,200 bits, the Main-profile bound per macroblock) per
+       MB column of the widest frame plus the slot header of doc/formats.rst, rounded up to a
+       multiple of 256 (102,656 bytes for 4096 pixels). A smaller slot aborts frames with
+       status STAGING_OVERFLOW.
+     - 256 bytes
+     - ``CH_STG_BASE_LO/HI``, ``CH_STG_SLOT_SIZE``, ``CH_STG_SLOT_CNT``
+   * - Context save area
+     - Deblocking line buffer and top-row data of a preempted frame, for the widest frame of the
+       channel (size formula in doc/formats.rst); needed by best-effort channels
+     - 256 bytes
+     - ``CH_SAVE_BASE_LO/HI``
+   * - Bitstream ring
+     - ``CH_BS_SIZE``, a multiple of 256 bytes; any size works (the ring wraps inside NAL units)
+       but one smaller than a frame's output makes the channel stall on software
+     - 256 bytes
+     - ``CH_BS_BASE_LO/HI``, ``CH_BS_SIZE``
+
+Per frame, through the descriptor: the source frame (NV12 or I420 raster, stride and crop), the
+reconstructed frame written tiled (luma 16x16 tiles of 256 bytes, chroma CbCr tiles of 16 bytes
+by 8 rows, raster MB order), the reference frames read tiled, and the colocated motion data
+(16 bytes per MB). Reconstructed and colocated buffers are written by the encoder and must not
+be touched by software while a frame that reads them is pending.
+
+Software bring-up sequence
+==========================
+
+The driver (``sw/fv_venc_drv.c``) implements these steps over a register-access callback.
+
+1. Release the resets as above. The register file is at its reset values; every channel is
+   disabled with ``NEED_IDR`` set.
+2. Read ``ID`` (``0x4656454E``) and ``VERSION.MAJOR``; read ``CFG0`` to ``CFG4`` for the channel
+   count, size limits and bus width (``fv_venc_init``).
+3. Optionally soft reset (``fv_venc_soft_reset``).
+4. Program ``TIMER_PRESCALE`` for the deadline tick; set ``CTRL.EN`` and ``CTRL.IRQ_EN``
+   (``fv_venc_start``).
+5. Per channel, while it is disabled: class, deadline policy, WRR weight, QoS, descriptor ring,
+   staging, save area, bitstream ring, stream parameters, regulator, rate control; clear
+   ``CH_INT_STATUS``, set ``CH_INT_ENABLE``; set ``CH_CTRL.EN`` (``fv_venc_ch_setup``).
+6. Write descriptors (the first one an IDR frame) and ring the doorbell (``fv_venc_desc_push``).
+7. On ``irq``: service the causes (``fv_venc_isr``); on ``SLICE_DONE`` consume the bitstream ring
+   (``fv_venc_bs_read``); on ``FRAME_DONE`` or ``DESC_EMPTY`` reuse the descriptor entries; on
+   ``FRAME_ERR`` read ``CH_STATUS`` and ``CH_ERR_*`` and restart the channel with an IDR frame.
+
+Timing constraints (syn/)
+=========================
+
+``syn/fv_venc.sdc`` constrains the block as delivered; an integrator's constraints are expected
+to keep the same relations:
+
+- ``core_clk`` 2.0 ns, ``axi_aclk`` 2.5 ns, ``PCLK`` 10.0 ns (ASAP7 libraries use picoseconds:
+  2000, 2500, 10000), one port each.
+- The three clocks are asynchronous clock groups. Every signal between domains passes through
+  the common crossing cells, whose function does not depend on the phase between the clocks, so
+  no path between the domains is timed. The bits of a Gray pointer or of a held handshake
+  payload must still reach their destination within about one destination period of each
+  other; physical implementation keeps each crossing cell's bits together.
+- Input and output delays on every port: a quarter of the period outside the block on each
+  side, relative to the clock of the port's domain (AXI ports to ``axi_aclk``, APB ports and
+  ``irq`` to ``PCLK``). Resets and ``test_en`` are timed as inputs of their domain.
+- Timing exceptions carry their reason beside them in the SDC.
+
+Design for test
+===============
+
+``test_en`` = 1 forces every ``fv_clk_gate`` enable on, so scan shift reaches every flop, and
+bypasses every ``fv_rst_sync``, so each domain's reset comes straight from its pin and the
+tester controls it. ``test_en`` is static during scan; in mission mode it is tied to 0. The
+block contains no scan chains or compression: the SoC's DFT flow inserts them. The RAMs sit
+behind ``fv_ram_sp`` and ``fv_ram_1r1w``, where memory test collars would be added.

@@ -1,0 +1,252 @@
+=========
+Registers
+=========
+
+The encoder is programmed through one APB4 slave port (``PCLK`` domain): 32-bit data, byte
+addresses on ``PADDR`` (16 bits at the top level), with ``PREADY`` wait states, ``PSLVERR`` and
+``PSTRB``. ``PPROT`` is accepted and ignored.
+
+The register description ``sw/regs/fv_venc_regs.csv`` is the single source of the map. The
+command ``python3 sw/regs/gen_regs.py`` writes from it the C header ``sw/fv_venc_regs.h``, the
+Verilog localparams ``rtl/include/fv_regs.vh`` and the tables of this page
+(``doc/registers_table.rst``); ``python3 sw/regs/gen_regs.py --check`` fails when one of them is
+stale. The driver ``sw/fv_venc_drv.c`` uses the header only.
+
+Layout
+======
+
+- Global block: offsets 0x000 to 0x0FF.
+- Channel n (0 to NUM_CH - 1): offsets 0x100 + n * 0x100 to 0x1FF + n * 0x100, the same layout
+  in every channel. Multi-camera maps 0x100 to 0x8FF; sensor-node 0x100 to 0x2FF.
+- Every other address of the 64 KB ``PADDR`` space is unmapped.
+
+Access types
+============
+
+RO
+    Read only. A write to a register whose fields are all RO gives ``PSLVERR``; RO fields of a
+    register with writable fields ignore the written value.
+RW
+    Read and write.
+W1C
+    Reads the status; writing 1 clears the bit, writing 0 leaves it.
+W1S
+    Writing 1 starts a command and sets the bit; hardware clears it when the command has
+    completed; writing 0 has no effect. Used for ``CTRL.SOFT_RST`` and ``CH_ABORT.ABORT``.
+WO
+    Writing 1 acts; reads return 0. Used for the interrupt test register ``CH_INT_SET``.
+
+Reserved bits (bits of a register not covered by a field) read zero and ignore writes. The low
+address bits of the aligned base registers read zero.
+
+Access rules
+============
+
+Clock domains and wait states
+-----------------------------
+
+The register file sits in the APB domain; the core reads the values it uses from its own
+domain. Every register has one of three domains (column Domain of the summary):
+
+apb
+    Held in the APB domain only (identification, configuration, interrupt status, enable and
+    summary). Reads and writes complete without a wait state (``PREADY`` high in the access
+    phase).
+shadow
+    Held in the APB domain and copied to the core domain on every write through the common
+    request/acknowledge synchronizer (``fv_sync_handshake``). Reads complete without a wait
+    state. A write holds ``PREADY`` low until the core domain has acknowledged it, so the next
+    access (a doorbell in particular) sees every earlier write applied, and the core's checks
+    (locked register, legal values) decide ``PSLVERR``.
+core
+    Held in the core domain (status, pointers, counters, timer, error capture). Reads and writes
+    cross through the same synchronizer and hold ``PREADY`` low until the core answers.
+
+A crossing access takes a synchronization into the core domain, one core cycle of service and a
+synchronization back: at the stated clocks (core 500 MHz, APB 100 MHz) it completes within
+``MAX_WAIT_STATES`` = 8 ``PCLK`` wait states. The bound assumes a core clock at least as fast as
+``PCLK``. Software must not assume a fixed number of wait states. Only one access is in flight
+at a time, as APB4 requires.
+
+``PSLVERR``
+-----------
+
+An access completes with ``PSLVERR`` high, changes nothing and (for a read) returns zero when:
+
+1. the address is unmapped: a gap, a channel at or above ``CFG0.NUM_CH``, an address at or
+   above 0x1000, or ``PADDR[1:0]`` not zero;
+2. it writes a register whose fields are all RO;
+3. it writes a register marked lock (the setup registers: class, descriptor ring, staging, save
+   area, bitstream ring base and size) while ``CH_CTRL.EN`` is 1 or ``CH_STATUS.BUSY`` is 1;
+4. it writes a field with a legal range (column Range of the description) outside that range,
+   or ``CH_RC_QP`` with ``QP_MIN`` above ``QP_MAX``, or ``CH_DESC_HEAD`` at or above
+   ``CH_DESC_SIZE``, or ``CH_BS_RD_PTR`` at or above ``CH_BS_SIZE``;
+5. it writes a register marked full (``CTRL``, ``CH_CTRL``, ``CH_ABORT``, ``CH_DESC_HEAD``,
+   ``CH_BS_RD_PTR``: registers whose write starts an action) with ``PSTRB`` other than 1111;
+6. it sets ``CH_CTRL.EN`` while the channel setup is invalid: ``CH_DESC_SIZE`` below 2,
+   ``CH_STG_SLOT_CNT`` below 4, ``CH_STG_SLOT_SIZE`` or ``CH_BS_SIZE`` zero;
+7. it accesses a shadow or core register other than ``CTRL`` while ``CTRL.SOFT_RST`` reads 1.
+
+Byte strobes
+------------
+
+``PSTRB`` is honored on every write. A byte lane whose strobe is 0 keeps its value: a multi-byte
+field written with some of its strobes low takes the merged value (new bytes in the enabled
+lanes, old bytes in the others), and that merged value is the one checked against the field's
+legal range. W1C, W1S and WO bits in a disabled lane are taken as 0. A write with ``PSTRB``
+0000 changes nothing and completes without error, except on full registers (rule 5 above).
+Software that needs a multi-byte field to change atomically writes it with all its strobes set.
+
+When values take effect
+-----------------------
+
+- Setup registers (lock): while the channel is disabled and idle; they are read when
+  ``CH_CTRL.EN`` is set.
+- ``CH_STREAM.LEVEL_IDC`` and ``CHROMA_QP_OFS``: sampled at the dispatch of every frame that
+  writes SPS and PPS (every IDR frame and every frame whose descriptor asks for them), so the
+  stream never carries a PPS that disagrees with its slices. ``SLICE_H``: sampled at every
+  frame dispatch.
+- Rate control (``CH_RC_*``): sampled at every frame dispatch; the rate state carried from frame
+  to frame lives in the context RAM.
+- ``CH_WRR_WEIGHT``, ``CH_DL_POLICY``: at the next scheduling decision. ``CH_QOS``: on the
+  channel's next AXI request. ``CH_REG_RATE`` and ``CH_REG_DEPTH``: at once; a write of
+  ``CH_REG_DEPTH`` refills the bucket.
+- ``TIMER_PRESCALE``: a write restarts the prescaler count.
+
+Interrupts
+==========
+
+The block has one interrupt output, ``irq``: a level, active high, driven from a register in the
+APB domain:
+
+``irq = CTRL.IRQ_EN and (IRQ_SUMMARY.PEND != 0)``
+
+Each channel has six causes. ``CH_INT_STATUS`` holds them (W1C), ``CH_INT_ENABLE`` enables each
+one, ``CH_INT_SET`` sets them for software tests. ``IRQ_SUMMARY.PEND`` bit n is the OR of
+channel n's enabled pending causes, ``IRQ_SUMMARY.RAW`` bit n the OR of its pending causes.
+
+=============  ===============================================================================
+Cause          Raised when
+=============  ===============================================================================
+SLICE_DONE     the last byte of a slice's NAL unit has its write response and
+               ``CH_BS_WR_PTR`` has moved past it
+FRAME_DONE     a frame has completed with status OK or SKIPPED_LATE (descriptor status written,
+               ``CH_DESC_TAIL`` advanced)
+FRAME_ERR      a frame has ended with an error status other than ABORTED and all its MBs and
+               memory transactions have drained
+ABORT_DONE     a ``CH_ABORT`` request has completed: nothing of the channel is in flight
+RING_STALL     the channel's packing starts waiting for bitstream ring space
+DESC_EMPTY     the channel has completed its last pending descriptor (TAIL reached HEAD)
+=============  ===============================================================================
+
+Events are produced in the core domain and carried to the APB domain as records (channel,
+causes) through the common handshake synchronizer; a status bit is set a few ``PCLK`` cycles
+after its event. The core publishes the state an event reports (write pointer, tail, status,
+error capture) before it sends the event, so a read after the status bit is seen returns the
+new state.
+
+Service: read ``IRQ_SUMMARY``; for each channel with a ``PEND`` bit, read ``CH_INT_STATUS`` and
+``CH_INT_ENABLE``, write the enabled set bits back to ``CH_INT_STATUS`` (clearing exactly what
+was read, so a cause raised meanwhile stays pending), then act on them. ``irq`` falls in the
+cycle after the last enabled cause is cleared.
+
+Descriptor ring and doorbell
+============================
+
+Each channel's descriptor ring holds ``CH_DESC_SIZE`` descriptors (layout and size in
+doc/formats.rst) at ``CH_DESC_BASE``. ``CH_DESC_HEAD`` is written by software, ``CH_DESC_TAIL``
+by hardware. Entries from TAIL to HEAD - 1 (modulo the size) belong to the hardware; the others
+to software. The ring is empty when HEAD equals TAIL and full when HEAD + 1 equals TAIL modulo
+the size (one entry stays unused). Writing ``CH_DESC_SIZE`` clears both pointers.
+
+Doorbell sequence:
+
+1. Read ``CH_DESC_TAIL``; free entries are (TAIL - HEAD - 1) modulo the size.
+2. Write the descriptors into the entries from HEAD on (coding order, one per frame).
+3. Make the memory writes visible to the encoder (write barrier or cache clean).
+4. Write the new HEAD to ``CH_DESC_HEAD`` (all strobes). The write completes after the core has
+   taken it; if the channel and ``CTRL.EN`` are enabled, the scheduler fetches the new
+   descriptors.
+
+Hardware advances ``CH_DESC_TAIL`` past a descriptor when its frame has ended (any status) and
+its status has been written back; ``CH_STATUS.LAST_STATUS`` and ``LAST_DESC`` report it too.
+While the channel is disabled and idle, software may rewrite the entries from TAIL to HEAD - 1
+and may write HEAD back to TAIL to drop them.
+
+Abort sequence
+==============
+
+1. Write 1 to ``CH_ABORT.ABORT`` (all strobes). The scheduler clears ``CH_CTRL.EN``, stops
+   dispatching the channel's MBs and marks its frames in flight aborted. Their MBs already in
+   the pipeline run to its end; the memory port drops their writes and the packer discards their
+   rows; reads not yet issued complete locally with an error flag. A preempted frame of the
+   channel is dropped at once.
+2. Wait for ``ABORT_DONE`` (interrupt, or poll ``CH_ABORT.ABORT`` until it reads 0). Each
+   aborted frame's descriptor has status ABORTED and TAIL has moved past it. Slices published
+   before the abort stay in the bitstream ring; nothing of a slice that was not complete is
+   published.
+3. ``CH_STATUS.NEED_IDR`` is 1: the next frame of the channel must be an IDR frame. A non-IDR
+   frame dispatched while NEED_IDR is set ends with status NEED_IDR without coding anything.
+   The same holds after a frame error.
+4. Rewrite or drop the pending descriptors (HEAD := TAIL), push an IDR descriptor, set
+   ``CH_CTRL.EN`` and ring the doorbell.
+
+Writing ``CH_ABORT`` while nothing of the channel is in flight clears ``CH_CTRL.EN`` and raises
+``ABORT_DONE`` after the crossing. Other channels run on untouched throughout.
+
+Bitstream ring consumption
+==========================
+
+The packer writes each channel's Annex B byte stream into its ring at ``CH_BS_BASE``,
+``CH_BS_SIZE`` bytes long, wrapping to the base with no regard for NAL unit boundaries (a start
+code or an emulation-prevention sequence may straddle the wrap). ``CH_BS_WR_PTR`` (hardware)
+moves only at slice granularity: when the last write response of a slice has returned, and
+before ``SLICE_DONE`` is raised. ``CH_BS_RD_PTR`` (software) is the offset of the next byte
+software will read.
+
+- Bytes available: (WR_PTR - RD_PTR) modulo the size.
+- Free space: (RD_PTR - WR_PTR - 1) modulo the size; the ring never fills completely, so WR_PTR
+  equal to RD_PTR means empty.
+- Consumption: copy the available bytes (in two pieces when they wrap), then write the new
+  ``CH_BS_RD_PTR`` (all strobes). The write completes after the core has taken it; a packer
+  waiting for space resumes.
+- When the ring is full the channel's packing stalls (``CH_STATUS.RING_STALL``, cause
+  ``RING_STALL``); its CAVLC keeps writing row staging, so the channel still reaches its group
+  boundary and can be preempted. Nothing is lost or overwritten.
+- Writing ``CH_BS_SIZE`` (channel disabled and idle) clears both pointers.
+
+Soft reset
+==========
+
+``CTRL.SOFT_RST`` stops dispatch, lets every AXI transaction outstanding complete (the write
+data of frames in flight is dropped, not corrupted: bursts already started finish with all
+strobes low), then resets the core and AXI domains. The APB register file keeps its values,
+except that ``CTRL.EN`` and every ``CH_CTRL.EN`` are cleared and the core-domain registers return
+to their reset values (pointers, status, counters, timer). The bit reads 1 until the reset is
+complete. After it every channel has NEED_IDR set.
+
+Deadlines, timer and regulators
+===============================
+
+``TIMER.TICK`` advances every ``TIMER_PRESCALE.DIV`` + 1 core cycles (1 us at reset). A
+real-time descriptor carries an absolute deadline in ticks; deadlines are compared by the signed
+32-bit difference, so they stay correct across the wrap when they lie within 2^31 ticks of the
+timer. ``CH_DL_POLICY.LATE_SKIP`` chooses between coding a late frame (counted in
+``CH_DL_MISS``) and skipping a late non-reference frame.
+
+The token-bucket regulator of a channel gains ``CH_REG_RATE`` / 256 bytes every core cycle, up
+to ``CH_REG_DEPTH`` bytes. Every AXI request of the channel (reads and writes, all clients) is
+issued only while the bucket is not negative and then takes its size (burst length times beat
+bytes) from the bucket; a request larger than the bucket can therefore always go out, and the
+bucket's debt is paid back before the next. ``CH_REG_RATE`` = 0 disables the regulator.
+
+Error capture
+=============
+
+On the first ``SLVERR`` or ``DECERR`` of a channel while ``CH_ERR_INFO.VALID`` is 0, the core
+records the burst's start address (``CH_ERR_ADDR_LO``/``HI``), its client (AXI ID, encodings in
+doc/interfaces.rst), its response and direction, and sets ``VALID``. Further errors are not
+recorded until software writes 1 to ``VALID``. The frame owning the burst ends with status
+BUS_ERROR (``FRAME_ERR``).
+
+.. include:: registers_table.rst
