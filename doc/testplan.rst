@@ -1,0 +1,358 @@
+=========
+Test plan
+=========
+
+This plan maps the features of the requirements to cover points and to the tests that exercise
+them. A test's name is its name in ``dv/tests.list`` (``dv/tests_perf.list`` for the performance
+figures), where ``<name> <kind> <config> <top module> <file list> <seed> [plusargs...]`` registers
+it. A test passes when it exits 0 and prints ``TEST PASSED <name>`` as its final line.
+
+Status:
+
+planned
+    The test does not exist yet.
+registered
+    The test is in ``dv/tests.list``; its result is the one ``make test`` reports (this page does
+    not record results).
+exists (not yet registered)
+    The test exists and runs by hand; it is not in ``dv/tests.list`` yet.
+
+Every top-level test builds with ``--x-assign unique --x-initial unique``, runs with
+``+verilator+rand+reset+2`` and a fixed seed, has a cycle watchdog and asserts its results;
+assertions (bound checkers in ``dv/assert``) are on in every run. Expected values come from the
+reference model or from an independent implementation, never from the design.
+
+The five races the requirements name are covered by: a predictor pointing outside the belt or
+frame (``fv_venc_pan_*``), a group switch while old-segment reads are in flight
+(``fv_venc_group_switch_multicam``), preemption with a full bitstream ring
+(``fv_venc_preempt_ring_full_multicam``), a reference-read error on one channel while another runs
+(``fv_venc_read_error_multicam``) and emulation prevention straddling the ring wrap
+(``fv_venc_ring_wrap_ep_multicam``). Each of these tests also checks, with a cover point, that the
+race really happened in its run.
+
+The host-side driver test runs from the repository root with::
+
+    mkdir -p build/sw && gcc -std=c99 -Wall -Wextra -Werror -O2 -I sw sw/fv_venc_drv.c \
+      sw/test/fv_venc_drv_test.c -o build/sw/fv_venc_drv_test && build/sw/fv_venc_drv_test \
+      sw/regs/fv_venc_regs.csv rtl/include/fv_cfg_multicam.vh rtl/include/fv_cfg_sensor.vh
+
+Common cells
+============
+
+Unit testbenches of the common cells (dv/unit/common), random traffic with backpressure from random initial state; the bound checkers of dv/assert/common run in each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 22 6 8
+
+   * - Feature
+     - Cover points
+     - Test
+     - Kind
+     - Status
+   * - Synchronous FIFO: order, full, empty, simultaneous push and pop
+     - fill levels 0, 1, depth-1, depth; push on full refused
+     - ``unit_fifo_sync``
+     - sv
+     - planned
+   * - Asynchronous FIFO: order across unrelated clocks, Gray pointers, reset
+     - clock ratios 1:4 to 4:1; full and empty flags from each side
+     - ``unit_fifo_async``
+     - sv
+     - planned
+   * - Handshake synchronizer: one transfer per request, payload stable
+     - back-to-back requests; requests during the acknowledge
+     - ``unit_sync_handshake``
+     - sv
+     - planned
+   * - Two-flop synchronizer and reset synchronizer
+     - asynchronous assertion, deassertion after two edges, test_en bypass
+     - ``unit_sync_rst``
+     - sv
+     - planned
+   * - Round-robin arbiter: fairness, one-hot grant
+     - every requester granted within N grants; grant held under no request change
+     - ``unit_arb_rr``
+     - sv
+     - planned
+   * - Credit counter: never below zero or above the maximum
+     - credit 0 and maximum; return and take in the same cycle
+     - ``unit_credit``
+     - sv
+     - planned
+   * - Skid buffer: no loss, no duplication under backpressure
+     - ready toggling every cycle
+     - ``unit_skid``
+     - sv
+     - planned
+   * - RAM wrappers: read-during-write behavior, macro composition
+     - depths and widths above 4,096 bits (macro path) and below
+     - ``unit_ram``
+     - sv
+     - planned
+
+Unit testbenches
+================
+
+The hardest units have testbenches of their own; expected values come from the reference model (dv/model) over DPI-C.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 22 6 8
+
+   * - Feature
+     - Cover points
+     - Test
+     - Kind
+     - Status
+   * - Memory port: 32 reads and 16 writes outstanding, cross-ID reordering, regulators, QoS, reserved write credits, SLVERR/DECERR routing
+     - outstanding count at each limit; reordering depth; regulator empty and full; error on each client
+     - ``unit_mem_port``
+     - sv
+     - planned
+   * - Reference cache: belt fill, slide, padding, leases, B split, subsampled store
+     - fill blocked by a lease; padding on all four edges; belt top clamped; group switch
+     - ``unit_refc``
+     - sv
+     - planned
+   * - Coarse search: rhombus (P) and two windows (B), best two, predictor clamp
+     - center clamped on each side; ties; window edges
+     - ``unit_ime``
+     - sv
+     - planned
+   * - Transform, quantization and Intra4x4 loop against the model
+     - all QPs; intra and inter rounding; all nine Intra4x4 modes; DC Hadamards
+     - ``unit_tq_intra4x4``
+     - sv
+     - planned
+   * - Deblocking filter: boundary strength, edge order, idc 0, 1, 2
+     - bS 0 to 4; slice and frame edges; filter off at idc 1; slice edges at idc 2
+     - ``unit_dbf``
+     - sv
+     - planned
+   * - CAVLC coder: nC contexts, coefficient tokens, escape levels
+     - every coeff_token table; level prefix 14 and 15; total_zeros tables
+     - ``unit_cavlc``
+     - sv
+     - planned
+
+Top-level function
+==================
+
+Each test runs fv_venc (through a wrapper) in the layered environment: AXI memory model, APB agent, frame producer, end-to-end scoreboard against the reference model; ffmpeg decodes every stream and its output must equal the reconstruction read back from memory.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 22 6 8
+
+   * - Feature
+     - Cover points
+     - Test
+     - Kind
+     - Status
+   * - Reset: every output known and idle after reset
+     - all outputs after reset from random state
+     - ``fv_venc_reset_multicam``, ``fv_venc_reset_sensor``
+     - sv
+     - registered
+   * - IDR plus P frames of one channel
+     - MB types, partitions, intra modes, QP
+     - ``fv_venc_ipp_multicam``, ``fv_venc_ipp_sensor``
+     - sv
+     - planned
+   * - NV12 and I420 input with stride
+     - both formats; stride larger than width
+     - ``fv_venc_src_nv12_multicam``, ``fv_venc_src_i420_multicam``
+     - sv
+     - planned
+   * - Size not a multiple of 16, cropping
+     - frame_cropping_flag 1; edge padding right and bottom
+     - ``fv_venc_crop_sensor``, ``fv_venc_crop_multicam``
+     - sv
+     - planned
+   * - One-row, one-group and whole-frame slices
+     - slice heights; mb_qp_delta on the first MB of later rows; skip-run merge across rows
+     - ``fv_venc_slice_row_multicam``, ``fv_venc_slice_group_multicam``, ``fv_venc_slice_frame_multicam``
+     - sv
+     - planned
+   * - Panning content; predictor outside the belt and outside the frame (race)
+     - clamped centers on each side; padded partitions
+     - ``fv_venc_pan_multicam``, ``fv_venc_pan_sensor``
+     - sv
+     - planned
+   * - Random AXI latency, cross-ID reordering and backpressure
+     - latency 0 to 400 cycles; ready low up to 50 cycles
+     - ``fv_venc_axi_random_multicam``, ``fv_venc_axi_random_sensor``
+     - sv
+     - planned
+   * - Bitstream ring wrapping inside a NAL unit, emulation prevention straddling the wrap (race)
+     - wrap inside a start code, inside 00 00 03, at a slice end
+     - ``fv_venc_ring_wrap_ep_multicam``
+     - sv
+     - planned
+   * - Deblocking idc 0, 1 and 2 with alpha and beta offsets
+     - each idc; offsets -6, 0, 6
+     - ``fv_venc_dbf_idc_multicam``
+     - sv
+     - planned
+   * - B frames with spatial direct mode
+     - B_Skip, B_Direct_16x16, bi-prediction; colocated read after its write response
+     - ``fv_venc_bframe_multicam``, ``fv_venc_bframe_sensor``
+     - sv
+     - planned
+   * - Preemption of a best-effort channel with a full bitstream ring (race)
+     - switch points at group boundaries; context save and restore; ring full during the switch
+     - ``fv_venc_preempt_ring_full_multicam``
+     - sv
+     - planned
+   * - Group switch with old-segment reads in flight (race)
+     - new-group fills while leases of the old group are held
+     - ``fv_venc_group_switch_multicam``
+     - sv
+     - planned
+   * - Reference-read error on one channel while another runs (race)
+     - SLVERR and DECERR on each read client; other channel's stream unchanged
+     - ``fv_venc_read_error_multicam``
+     - sv
+     - planned
+   * - Reset under traffic
+     - reset assertion with reads and writes outstanding; clean restart
+     - ``fv_venc_reset_traffic_multicam``, ``fv_venc_reset_traffic_sensor``
+     - sv
+     - planned
+   * - Scheduling: EDF among real-time channels, WRR among best-effort channels
+     - EDF order; WRR quanta 1 and 4; deadline wrap
+     - ``fv_venc_sched_multicam``
+     - sv
+     - planned
+   * - Rate control: fixed QP, CBR, VBR, row QP
+     - QP clamps; DQP_ROW limit; VBR deviation floor
+     - ``fv_venc_rc_multicam``
+     - sv
+     - planned
+   * - Frame errors: staging overflow, bad descriptor, NEED_IDR, late skip
+     - each FSTAT code
+     - ``fv_venc_frame_errors_multicam``
+     - sv
+     - planned
+
+Registers, interrupts, software
+===============================
+
+Register tests use the generated rtl/include/fv_regs.vh and sw/fv_venc_regs.h only for names; expected values come from sw/regs/fv_venc_regs.csv.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 22 6 8
+
+   * - Feature
+     - Cover points
+     - Test
+     - Kind
+     - Status
+   * - Register map: reset values, access types, reserved bits, PSLVERR cases, PSTRB merge, wait states
+     - every register read after reset; each PSLVERR rule; partial strobes on multi-byte fields; wait states within 8 PCLK
+     - ``fv_venc_regs_multicam``, ``fv_venc_regs_sensor``
+     - sv
+     - planned
+   * - Interrupts: six causes per channel, W1C, enable, summary, irq level
+     - each cause raised and cleared; cause raised during service stays pending
+     - ``fv_venc_irq_multicam``
+     - sv
+     - planned
+   * - Abort sequence and soft reset
+     - abort with frames in flight, preempted and idle; ABORT_DONE; NEED_IDR; soft reset drains AXI
+     - ``fv_venc_abort_multicam``
+     - sv
+     - planned
+   * - Driver against a register model; header offsets against the description
+     - every register and field of the description; ring wrap; ISR clears only read causes
+     - ``fv_venc_drv_test``
+     - cmd
+     - exists (not yet registered)
+   * - Generated tables up to date
+     - gen_regs.py --check
+     - ``fv_venc_regs_gen_check``
+     - cmd
+     - planned
+   * - Reference model against ffmpeg
+     - model streams decoded by ffmpeg equal the model reconstruction
+     - ``fvm_ffmpeg_check``
+     - cmd
+     - planned
+
+Throughput and latency (make perf, multi-camera, 1280x720)
+==========================================================
+
+Measured in core cycles by the environment; each test fails when its target (the requirements' figure) is missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 22 6 8
+
+   * - Feature
+     - Cover points
+     - Test
+     - Kind
+     - Status
+   * - I, P and B frames average at most 240 core cycles per MB
+     - per frame type and overall
+     - ``perf_cycles_per_mb``
+     - sv
+     - planned
+   * - Luma reference reads at most 1,100 bytes per MB on panning P frames
+     - CH_REF_BYTES against the memory model's count
+     - ``perf_ref_bytes``
+     - sv
+     - planned
+   * - Real-time frame start within the current one-row slice plus 1,500 cycles of its doorbell, four best-effort channels loaded, 100-cycle read latency
+     - doorbell to first MB dispatch; first MB's coarse-search entry reported
+     - ``perf_frame_start_latency``
+     - sv
+     - planned
+   * - Slice NAL unit in memory with its interrupt within 2,500 cycles of its last MB entering coarse search
+     - per slice, worst case
+     - ``perf_slice_done_latency``
+     - sv
+     - planned
+   * - Regulators hold each channel within 5% of its byte budget over 10,000 cycles
+     - every window of 10,000 cycles, every channel
+     - ``perf_regulator``
+     - sv
+     - planned
+
+Sign-off checks (later)
+=======================
+
+Run once every unit runs at the top level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 22 6 8
+
+   * - Feature
+     - Cover points
+     - Test
+     - Kind
+     - Status
+   * - Coverage: 90% of RTL lines and branches, exclusions with reasons; covergroups on MB types, partitions, intra modes, clamped centers, QP, switch points
+     - make coverage
+     - ``coverage``
+     - make
+     - planned
+   * - Formal: arbiters, FIFOs, credit counters proven by SymbiYosys, the same properties run as SVA in Verilator
+     - make formal
+     - ``formal``
+     - make
+     - planned
+   * - Mutants: 30 one-line faults, half in control logic, each caught by a named test
+     - make mutants
+     - ``mutants``
+     - make
+     - planned
+   * - Layout of the smallest configuration: routed, no DRC, no negative slack at both corners; gate-level reset check in Icarus
+     - make pnr
+     - ``pnr``
+     - make
+     - planned
+
