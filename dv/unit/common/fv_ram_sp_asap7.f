@@ -1,0 +1,17 @@
++define+FV_ASAP7
+-y rtl/common/asap7
++incdir+dv/unit/common
+rtl/common/fv_ram_sp.v
+dv/assert/common/fv_fifo_sync_chk.sv
+dv/assert/common/fv_fifo_async_chk.sv
+dv/assert/common/fv_sync_handshake_chk.sv
+dv/assert/common/fv_skid_chk.sv
+dv/assert/common/fv_credit_chk.sv
+dv/assert/common/fv_arb_rr_chk.sv
+dv/assert/common/fv_ram_sp_chk.sv
+dv/assert/common/fv_ram_1r1w_chk.sv
+dv/assert/common/fv_common_bind.sv
+dv/unit/common/fv_ut_stream_if.sv
+dv/unit/common/fv_ut_pkg.sv
+dv/unit/common/fv_ram_sp_lane.sv
+dv/unit/common/fv_ram_sp_tb.sv
