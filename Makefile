@@ -1,0 +1,98 @@
+# Fulmar-VENC build targets. Everything is written under build/.
+#   lint   Verilator -Wall and slang on each configuration, Verible format check
+#   test   unit and top-level tests of dv/tests.list (dv/run_tests.py)
+#   elab   Yosys elaboration check of each configuration (syn/elab.tcl)
+#   synth  ORFS synthesis of the multi-camera configuration on ASAP7, then OpenSTA at the slow
+#          corner (needs FLOW_HOME)
+#   perf   performance tests of dv/tests_perf.list
+#   formal SymbiYosys proofs of dv/formal/*/*.sby (an undecided proof fails)
+#   format rewrite every .v and .sv file under rtl/ and dv/ with the project's Verible flags
+
+SHELL       := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+CONFIGS     := multicam sensor
+BUILD       := build
+JOBS        ?= 2
+PYTHON      ?= python3
+export TMPDIR := /tmp
+
+HDL_FILES   = $(shell find rtl dv -type f \( -name '*.v' -o -name '*.sv' \) | sort)
+VERIBLE     = verible-verilog-format --flagfile=lint/verible.flags
+
+.PHONY: all lint lint-verilator lint-slang lint-format format test perf elab formal synth clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	for cfg in $(CONFIGS); do \
+	  echo "verilator --lint-only -Wall: fv_venc_$$cfg"; \
+	  verilator --lint-only -Wall lint/verilator_waivers.vlt \
+	    -f rtl/fv_venc_$$cfg.f --top-module fv_venc_$$cfg; \
+	done
+
+lint-slang:
+	for cfg in $(CONFIGS); do \
+	  echo "slang: fv_venc_$$cfg"; \
+	  slang -f lint/slang.flags -f rtl/fv_venc_$$cfg.f --top fv_venc_$$cfg; \
+	done
+
+lint-format:
+	@echo "verible-verilog-format --verify over rtl/ and dv/ ($(words $(HDL_FILES)) files)"
+	$(VERIBLE) --verify --inplace $(HDL_FILES)
+
+format:
+	$(VERIBLE) --inplace $(HDL_FILES)
+
+test:
+	$(PYTHON) dv/run_tests.py -j $(JOBS) dv/tests.list
+
+perf:
+	$(PYTHON) dv/run_tests.py -j $(JOBS) dv/tests_perf.list
+
+# Each proof runs in its own folder under build/formal; sby exits non-zero on a failed or
+# undecided proof, and the PASS status line is checked as well.
+formal:
+	mkdir -p $(BUILD)/formal
+	for sby in dv/formal/*/*.sby; do \
+	  name=$$(basename $$sby .sby); \
+	  echo "sby: $$name"; \
+	  (cd $$(dirname $$sby) && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name $$(basename $$sby)) \
+	    > $(BUILD)/formal/$$name.log 2>&1 || { tail -20 $(BUILD)/formal/$$name.log; exit 1; }; \
+	  grep -q "DONE (PASS" $(BUILD)/formal/$$name.log || { echo "$$name: no PASS"; exit 1; }; \
+	done
+
+elab:
+	mkdir -p $(BUILD)/elab
+	for cfg in $(CONFIGS); do \
+	  echo "yosys elaboration check: fv_venc_$$cfg (log $(BUILD)/elab/fv_venc_$$cfg.log)"; \
+	  FV_TOP=fv_venc_$$cfg FV_FILELIST=rtl/fv_venc_$$cfg.f \
+	    yosys -q -l $(BUILD)/elab/fv_venc_$$cfg.log -c syn/elab.tcl > /dev/null \
+	    || { grep -E 'ERROR|Warning|error:' $(BUILD)/elab/fv_venc_$$cfg.log; exit 1; }; \
+	done
+
+# ORFS synthesis (work folder build/synth/orfs), then a timing report of the synthesized netlist
+# at the slow corner. The report must exist and state the worst slack, else the target fails.
+SYNTH_DIR   := $(CURDIR)/$(BUILD)/synth
+ORFS        = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+              DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR)/orfs \
+              FV_ROOT=$(CURDIR)
+
+synth:
+	test -n "$${FLOW_HOME:-}" || { echo "FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(SYNTH_DIR)
+	rm -f $(SYNTH_DIR)/timing_wc.rpt
+	$(ORFS) synth
+	FV_NETLIST=$(SYNTH_DIR)/orfs/results/asap7/fv_venc_multicam/base/1_2_yosys.v \
+	FV_SDC=$(CURDIR)/syn/fv_venc.sdc FV_REPORT=$(SYNTH_DIR)/timing_wc.rpt \
+	FV_LIBS="$$($(ORFS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	  sta -no_init -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/sta.log 2>&1 \
+	  || { tail -20 $(SYNTH_DIR)/sta.log; exit 1; }
+	test -s $(SYNTH_DIR)/timing_wc.rpt
+	@echo "Timing of the synthesized netlist, slow corner (ps): $(SYNTH_DIR)/timing_wc.rpt"
+	grep -E "^worst slack" $(SYNTH_DIR)/timing_wc.rpt
+
+clean:
+	rm -rf $(BUILD)

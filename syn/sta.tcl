@@ -1,0 +1,20 @@
+# OpenSTA timing report of the synthesized netlist at the slow corner (make synth).
+# Environment: FV_LIBS (liberty files of the slow corner), FV_NETLIST, FV_SDC, FV_REPORT.
+# Before placement the clock and reset networks are ideal and unbuffered, so this report times
+# the data paths; the layout flow gives the final figures.
+foreach lib $::env(FV_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(FV_NETLIST)
+link_design fv_venc_multicam
+read_sdc $::env(FV_SDC)
+
+set report $::env(FV_REPORT)
+puts "Writing $report"
+report_checks -path_delay max -group_path_count 5 -fields {slew cap input_pins} \
+  -digits 1 > $report
+report_checks -path_delay min -group_path_count 2 -digits 1 >> $report
+# Ports or register pins without a constraint are listed here (none expected).
+check_setup -verbose -unconstrained_endpoints -no_input_delay -no_clock >> $report
+report_tns -digits 1 >> $report
+report_worst_slack -max -digits 1 >> $report
