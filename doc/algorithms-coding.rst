@@ -663,7 +663,8 @@ Per channel (fields of the rate-control registers; doc/registers.rst gives offse
      - meaning
    * - RC_MODE (CH_RC_MODE)
      - 2
-     - 0 fixed QP, 1 CBR, 2 VBR (3 reserved, treated as fixed)
+     - 0 fixed QP, 1 CBR, 2 VBR; a write of 3 is refused with PSLVERR (doc/registers.rst), so
+       the mode is never 3
    * - RC_QP_I, RC_QP_P, RC_QP_B (CH_RC_QP)
      - 6 each
      - nominal QP per frame type: the fixed QP, and the QP at zero buffer deviation
@@ -690,7 +691,9 @@ a GOP of n_I, n_P, n_B frames)::
 
 The registers are sampled at each frame's first MB dispatch and hold for that frame.
 
-State per channel. This is the channel's rate state in the context RAM. Preemption happens at a
+State per channel. This is the channel's rate state: VBUF, N_DONE, N_DISP, QP_PREV, QP_SLICE and
+FIRST are the RC_* fields of the context record (doc/formats.rst, context RAM, the same widths);
+SIZE_Q is held by rc per channel beside them. Preemption happens at a
 group boundary, which is a slice boundary, and saves nothing beyond it: the state stays in place,
 the sizes of the preempted channel's MBs still in flight keep arriving into its SIZE_Q and are
 counted by the rule below, and the resumed channel continues exactly as if it had not been
@@ -1152,6 +1155,13 @@ record therefore carries:
   carrier's mb_qp_delta: after its coded_block_pattern; Intra16x16: after its
   intra_chroma_pred_mode), *byte-align* (right after an I_PCM mb_type;
   the next segment starts with the 384 PCM bytes) or *end of row*.
+
+The slot of doc/formats.rst (row staging slots) holds these items: LEAD_SKIP and TRAIL_SKIP (LEAD
+and TRAIL; ALL_SKIP is LEAD_SKIP = MB_COUNT), ROW_QP, CARRIER (HAS_CARRIER), the body (the row's
+bits) and the segment ends as body bit offsets: QPD_POS for the mb_qp_delta insertion and the
+PCM_POS table (PCM_COUNT entries, increasing) for the byte-align points; the end of row is BITS.
+All these offsets are distinct. The row-done record of doc/interfaces.rst carries the same values
+(QPDP, PCMN).
 
 The packer, per slice::
 

@@ -210,9 +210,10 @@ clamp never leaves the grid::
        g.x = Clip3(grid_lo(-2048 + SRX + 4), grid_hi(2047 - SRX - 4), g.x)
        g.y = Clip3(grid_lo(-VMAX + SRY + 3), grid_hi(VMAX - 1 - SRY - 3), g.y)
 
-   The interval contains 0 whenever VMAX >= SRY + 4. The one combination that fails, multi-camera
-   P frames at level_idc 10 or below (VMAX 64 < 68), is not supported (a software restriction of
-   the channel's LEVEL_IDC).
+   The interval contains 0 whenever VMAX >= SRY + 4. The one combination that would fail,
+   multi-camera P frames at level_idc 10 or below (VMAX 64 < 68), cannot occur: CH_STREAM.LEVEL_IDC
+   is at least 21 at multi-camera and at least 11 at sensor-node (doc/belt.rst, level constraint;
+   doc/registers.rst refuses lower values with PSLVERR), so VMAX is at least 256 and 128.
 
 3. **Frame clamp**: the center block (the 16x16 block at the center) lies at most one MB outside
    the coded picture::
@@ -259,9 +260,10 @@ every refinement window with its 6-tap margin and the luma MC of every MV motion
 MC-reachable range
 ------------------
 
-doc/algorithms-coding.rst uses this range to decide whether a P_Skip or direct MV may be used. A
-quarter-pel MV (mv.x, mv.y) of list X is *MC-reachable* for the MB when, with ``ix = mv.x >> 2``
-and ``iy = mv.y >> 2``::
+This is the one usability rule for motion vectors that motion search did not produce:
+doc/algorithms-coding.rst uses it to decide whether a P_Skip or direct MV may be used, and
+doc/belt.rst (leases) refers to it. A quarter-pel MV (mv.x, mv.y) of list X is *MC-reachable* for
+the MB when, with ``ix = mv.x >> 2`` and ``iy = mv.y >> 2``::
 
     -16 K + 2 <= ix <= 16 K - 3                 K = FV_BELT_P_K (P) or FV_BELT_B_K (B)
     BT - Y0 + 2 <= iy <= BT + ROWS - Y0 - 19    ROWS = CFG_P_BELT_ROWS (P) or CFG_B_BELT_ROWS (B)
@@ -269,8 +271,11 @@ and ``iy = mv.y >> 2``::
     -4 VMAX <= mv.y <= 4 VMAX - 1
 
 (columns ix - 2 .. ix + 18 inside the lease of K tile columns on each side of the MB's column,
-rows iy - 2 .. iy + 18 inside the belt, and the level's range). Every MV delivered by motion
-search is MC-reachable, by the belt clamp requirement above.
+rows iy - 2 .. iy + 18 inside the belt, and the level's range; BT is the belt top of list X's belt
+for the MB). The test is on the MV alone: it covers the 6-tap footprint of a 16x16 block at the
+MB's origin, which contains the footprint of every partition and sub-block of the MB using that
+MV, so it is the same test for every partition. Every MV delivered by motion search is
+MC-reachable, by the belt clamp requirement above.
 
 Coarse search
 =============
@@ -413,15 +418,16 @@ multi-camera P, 10 multi-camera B, 4 sensor-node P, 3 sensor-node B). Each row p
 three partitions (the one being shifted in, the next, and the one just read). The earliest stair
 has ``t(d) >= -5``, so reads start at step -8: eight read-only prologue cycles precede step 0.
 
-**Requirement on the subsampled-store banking (doc/belt.rst)**:
+**Subsampled-store banking (the rule is doc/belt.rst's, companion subsampled store)**:
 
-- P frames: partition (k, m) is in bank ``k & (NBS - 1)``, k the absolute partition column (not a
-  column slot relative to the belt's left bound); one read per bank per cycle. A half stair has at
-  most 9 consecutive k (multi-camera, NBS = 16) or 2 (sensor-node, NBS = 4), so both reads are
-  conflict-free.
-- B frames: list X uses banks ``X * NBS/2 + (k & (NBS/2 - 1))`` (8 banks per list multi-camera, 2
-  sensor-node). A half stair has at most 5 (multi-camera) or 2 (sensor-node) consecutive k, and
-  the two lists never share a bank, since their scans overlap in time (below).
+- The word of partition (k, m) (k is its tile column) is in bank ``z & (NBS - 1)``, where z is the
+  low part of the ring position of tile column k in the belt's column ring (doc/belt.rst). The
+  ring positions of a segment's tile columns are consecutive, so consecutive k lie in consecutive
+  banks, modulo NBS; one read per bank per cycle. A half stair has at most 9 consecutive k
+  (multi-camera, NBS = 16) or 2 (sensor-node, NBS = 4), so both reads are conflict-free. The rfc
+  unit maps the absolute column of a request (FV_SRQ SPX) to z from the MB's lease (z0).
+- B frames use the same banks for both lists (L1 at address offset FV_SUB_B_L1_BASE). The two
+  lists are therefore searched one after the other, never in the same cycle (below).
 - Words for every partition inside the bounding box of any legal window are present when the
   coarse search of the MB starts (the lease and fill rules of doc/belt.rst).
 
@@ -433,16 +439,17 @@ Pipeline and cycle count
 Per evaluation cycle, each active PE forms the 16 absolute differences, their sum, the shift, the
 MV cost (LR of the two len_se values) and the key; a comparator tree keeps the best two of the
 cycle and merges them with the running best two. The pipeline from the last evaluation to the
-final BEST1/BEST2 is at most 12 cycles (the budget below counts 12). For B, the L1 half of the
-array starts its prologue while L0 still evaluates, so that L1's first evaluation directly follows
-L0's last (L1 step -8 is issued ``N_eval(L0)`` cycles after L0 step -8)::
+final BEST1/BEST2 is at most 12 cycles (the budget below counts 12). For B, the L1 scan reads
+the same subsampled banks as L0, so it starts after L0's: L1 step -8 is issued in the cycle after
+L0's last evaluation cycle, and L1's prologue and fill are not hidden (L0's pipeline tail
+overlaps them)::
 
     multi-camera P:  8 prologue + 9 fill + 82 evaluation + 12 pipeline          = 111 cycles
-    multi-camera B:  8 + 9 + 66 (L0) + 66 (L1, its prologue and fill hidden) + 12 = 161 cycles
+    multi-camera B:  8 + 9 + 66 (L0) + 8 + 9 + 66 (L1) + 12                     = 178 cycles
     sensor-node P:   8 + 9 + 9 + 12                                             =  38 cycles
-    sensor-node B:   8 + 9 + 9 (L0) + 9 (L1) + 12                               =  47 cycles
+    sensor-node B:   8 + 9 + 9 (L0) + 8 + 9 + 9 (L1) + 12                       =  64 cycles
 
-All within the 200-cycle stage budget (multi-camera B with 39 cycles margin). The scan starts when
+All within the 200-cycle stage budget (multi-camera B with 22 cycles margin). The scan starts when
 the center is known, which needs PMV from final neighbor MVs (the architecture's neighbor
 scoreboard); the wait is not part of these counts.
 
@@ -752,11 +759,13 @@ lists it uses (B), and the cost of each. Mode decision (doc/algorithms-coding.rs
 own costs with the exact prediction and uses only the types, directions and MVs.
 
 **Fractional-search enable** ``FME_ON = CFG_FME_EN and CTRL.FME_EN``: CFG_FME_EN is a configuration
-constant (1 in both shipped configurations once the fractional unit exists; 0 builds the bypass
-only) and CTRL.FME_EN a global control bit (reset 1; reads 0 when CFG_FME_EN is 0); its address
-is doc/registers.rst's. The value is sampled when a frame's first MB is dispatched and held for the
-frame (the model takes it as a per-frame input). With FME_ON = 0 the refinement results go straight
-to mode decision, and the delivered results are exactly:
+constant of ``rtl/include/fv_cfg_*.vh`` (1 in both shipped configurations; 0 builds the bypass
+only) and CTRL.FME_EN a global control bit (doc/registers.rst; reset 1; reads 0 when CFG_FME_EN is
+0). The value is sampled when a frame's first MB is dispatched and held for the frame in the
+frame-parameter table (field FME, doc/architecture.rst; the context RAM keeps it for a preempted
+frame, FME_ON of doc/formats.rst); the model takes it as a per-frame input. With FME_ON = 0 the
+fme unit passes the refinement results to mode decision through its fme-to-md handoff (one
+register stage, doc/interfaces.rst), and the delivered results are exactly:
 
 - the same two types (mode filtering is unchanged);
 - per partition and list, the MV ``4 MI_P`` (zero fraction) and the cost ``CI_P``;
@@ -783,9 +792,9 @@ Per MB, steady state, against the 200-cycle stage budget of the architecture:
      - 8 + 9 + 82 + 12 = 111
      - 8 + 9 + 9 + 12 = 38
    * - coarse, B
-     - 8 + 9 + eval(L0) + eval(L1) + 12
-     - 8 + 9 + 66 + 66 + 12 = 161
-     - 8 + 9 + 9 + 9 + 12 = 47
+     - 8 + 9 + eval(L0) + 8 + 9 + eval(L1) + 12
+     - 8 + 9 + 66 + 8 + 9 + 66 + 12 = 178
+     - 8 + 9 + 9 + 8 + 9 + 9 + 12 = 64
    * - refinement, P
      - load + 2 + 35 x windows + 10
      - 4 + 2 + 105 + 10 = 121
@@ -823,8 +832,9 @@ Differences from the reference paper
   of about 105 (a stair of lines); stages of 200 cycles instead of 28; refinement one position per
   cycle instead of five; a line of 17 takes two cycles.
 - Coarse loads: one 10-pixel register per reference row with stairs of 4 x 2 words read every four
-  steps; the bank is the partition column modulo the bank count, as in the paper's IMEC cache, but
-  B frames split the banks between the lists.
+  steps; consecutive partition columns are in different banks, as in the paper's IMEC cache, with
+  the bank taken from the column's ring position in the belt (doc/belt.rst); B frames search the
+  two lists one after the other on the same banks.
 - Refinement: B refines the best two per list (four, as the paper) without a predictor candidate;
   P drops a predictor equal to a coarse result.
 - Mode filtering: two partition types per MB (over all windows) instead of four modes of twelve

@@ -4,9 +4,9 @@ Architecture
 This page fixes the structure of Fulmar-VENC: units, clock domains and crossings, reset, the
 macroblock (MB) coding order, slices, the MB pipeline, the frame-parameter table, ordering
 rules, error handling and the room left for the next release. Signal-level contracts are in
-:doc:`interfaces`; memory layouts, the context RAM and the belt in :doc:`formats` and
-:doc:`belt`; algorithms in :doc:`algorithms-me` and :doc:`algorithms-coding`; registers in
-:doc:`registers`. Names of widths and encodings are those of ``rtl/include/fv_cfg_derived.vh``,
+doc/interfaces.rst; memory layouts, the context RAM and the belt in doc/formats.rst and
+doc/belt.rst; algorithms in doc/algorithms-me.rst and doc/algorithms-coding.rst; registers in
+doc/registers.rst. Names of widths and encodings are those of ``rtl/include/fv_cfg_derived.vh``,
 ``fv_defs.vh`` and ``fv_if.vh``.
 
 Block diagram
@@ -40,7 +40,7 @@ Block diagram
    AF: fv_fifo_async (AR, AW, W toward AXI; R, B toward the core)
 
 The memory-port clients are sch, src, rfc, mc, nbr, dbf, vlc and nal
-(:ref:`client list <mem-clients>` in :doc:`interfaces`). The numbers 2 to 7 are pipeline
+(client list in doc/interfaces.rst, memory-port client interface). The numbers 2 to 7 are pipeline
 stages; stage 1 is src.
 
 Units
@@ -255,7 +255,7 @@ carries DEP, the position of its latest-coded available neighbor
 (``DEP = max(pos(A), pos(C) if C is available, else pos(B))`` over available neighbors;
 D always precedes B). Coarse search waits until nbr's ME-final count for the frame tag passes
 DEP; mode decision and reconstruction wait for the coding-final count
-(:ref:`scoreboard <if-scoreboard>`). Results therefore depend on the coding order only, never
+(doc/interfaces.rst, neighbor scoreboard). Results therefore depend on the coding order only, never
 on timing. In rows-in-turn order A is one position earlier, so every P and B MB of the
 sensor-node configuration waits for its left neighbor's mode decision; its throughput is
 bounded by that dependence (about the latency of stages 3 to 5 per MB), and the 240-cycle
@@ -316,6 +316,8 @@ The MB pipeline
      - Fractional search
      - fme
      - Mode filter, half- and quarter-pel search on the stage-3 regions, bi-prediction cost.
+       Bypassed (refinement results passed on through one register stage) when the frame's
+       FME field is 0 (FME_ON = CFG_FME_EN and CTRL.FME_EN, doc/algorithms-me.rst).
    * - 5
      - Mode decision
      - md
@@ -336,7 +338,7 @@ The MB pipeline
 Every stage finishes one MB in at most **200 core cycles** in steady state; the 40 cycles
 left within the 240-cycle target cover group and channel switches, slice headers and bubbles.
 The pipeline is in order: each stage takes MBs in position order, across frames in dispatch
-order. Stages hand MBs over through ping-pong buffers (:ref:`stage handoff <if-handoff>`), so
+order. Stages hand MBs over through ping-pong buffers (doc/interfaces.rst, stage handoff), so
 each stage can hold one MB being produced while the next stage consumes the previous one.
 
 What absorbs bursts:
@@ -366,9 +368,9 @@ and its resumption takes a new tag with the same stream parameters and FV_FTB_RU
 Allocation: sch writes an entry only while the tag is free, then marks it valid before the
 first MB command of the run. Retirement: the entry is released when dbf (all tiles'
 write responses), nbr (all colocated writes' responses) and nal (all slices of the run
-published, or discarded) have reported the run done (:ref:`frame done <if-frame-done>`).
-While valid, an entry does not change. Units select fields by tag; they may copy the fields
-they need at MB entry.
+published, or discarded) have reported the run done (doc/interfaces.rst, abort, status and
+frame done). While valid, an entry does not change. Units select fields by tag; they may copy
+the fields they need at MB entry.
 
 .. list-table::
    :header-rows: 1
@@ -475,6 +477,11 @@ they need at MB entry.
      - 1, FV_MBY_W
      - the run resumes a preempted frame; first MB row of the run
      - dbf, nal
+   * - FME
+     - 1
+     - FME_ON of the frame (doc/algorithms-me.rst), sampled at the frame's first MB dispatch; a
+       resumed run takes it from the context RAM (FME_ON, doc/formats.rst)
+     - fme
 
 sch writes every field, from the frame's descriptor (doc/formats.rst) and the channel's
 registers (doc/registers.rst), taken at run start. The bit layout is FV_FTB_* in
@@ -492,7 +499,7 @@ Ordering rules
 * The pipeline is in order, and all write-backs to nbr are in position order, which is what
   makes a single per-tag count a complete scoreboard.
 * Rate control answers a row's QP request only from sizes counted by the K-position rule
-  (:ref:`rate control <if-rc>`), so scheduling never changes a byte stream.
+  (doc/interfaces.rst, rate control), so scheduling never changes a byte stream.
 
 Error handling by draining
 --------------------------

@@ -267,7 +267,12 @@ with the same formula.
   cs = floor(z / ``FV_SUB_BANKS``). Consecutive tile columns of a segment have consecutive ring
   positions and so lie in different banks: the coarse search's stair-shaped loads, which read
   up to ``FV_SUB_BANKS`` words of consecutive tile columns (at any word rows) per cycle, never
-  meet a bank conflict.
+  meet a bank conflict. This is the only subsampled banking rule, for P and B frames alike
+  (``doc/algorithms-me.rst``, stair-shaped loads, states the same rule): the bank follows the
+  ring position, not the absolute tile column, so that the columns of an old and a new segment
+  that are live together never share a bank address. In B frames both belts use the same banks
+  (L1 at ``FV_SUB_B_L1_BASE``), so the coarse search reads one list per cycle; it searches L0 and
+  then L1.
 - Address: word row wr = floor((Y - BT) / 8) (0 .. ROWS / 8 - 1); address = SBASE_b + wr *
   COLSETS + cs. COLSETS = 2 at multi-camera and 4 at sensor-node: ``FV_SUB_BANKS`` * COLSETS
   (32 and 16) is a power of two not below NTC (32, 25; 10, 5). Live ring positions always lie
@@ -326,15 +331,16 @@ Leases
 - Every luma reference read for the MB (coarse, refinement, fractional search and motion
   compensation) lies in its lease columns and its belt rows.
 
-Motion compensation and mode decision: an inter prediction of a partition (w x h at offset (bx,
-by) in the MB, motion vector (mvx, mvy)) is usable only when its footprint lies in the MB's lease
-columns and in rows BT .. BT + ROWS - 1 of the list's belt. With x0 = 16 mbx + bx + (mvx >> 2),
-y0 = 16 mby + by + (mvy >> 2) (arithmetic shifts), fx = 1 when mvx mod 4 is not 0 (else 0) and
-fy likewise, the footprint is columns x0 - 2 fx .. x0 + w - 1 + 3 fx and rows y0 - 2 fy .. y0 + h
-- 1 + 3 fy. Motion vectors found by the search are always usable (previous proofs). P_Skip,
-B_Skip, B_Direct_16x16 and direct 8x8 sub-blocks derive their vectors from neighbors: mode
-decision (``doc/algorithms-coding.rst``) does not choose such a mode when any of its predictions
-is unusable.
+Motion compensation and mode decision: every luma prediction read must lie in the MB's lease
+columns and in rows BT .. BT + ROWS - 1 of the list's belt. A motion vector is *usable* exactly
+when it is MC-reachable, the one rule of ``doc/algorithms-me.rst`` (MC-reachable range): a test on
+the vector alone that keeps the 6-tap footprint of a 16x16 block at the MB's origin (columns
+16 mbx + (mvx >> 2) - 2 .. 16 mbx + (mvx >> 2) + 18, rows 16 mby + (mvy >> 2) - 2 .. 16 mby +
+(mvy >> 2) + 18) inside the lease and the belt rows, and therefore the footprint of every partition
+of the MB that uses the vector. Motion vectors found by the search are always MC-reachable
+(previous proofs). P_Skip, B_Skip, B_Direct_16x16 and direct 8x8 sub-blocks derive their vectors
+from neighbors: mode decision (``doc/algorithms-coding.rst``) does not choose such a mode when any
+vector it uses is not MC-reachable.
 
 Group switch
 ------------
@@ -371,4 +377,5 @@ With the clamps above and abs(d16) <= 6, every usable vertical motion vector is 
 +248.75 pixels at multi-camera (B: -200 to +200.75) and within -120 to +120.75 at sensor-node, so
 the streams meet the vertical motion vector range of level 2.1 and above (multi-camera) and of
 level 1.1 and above (sensor-node). The channel's ``CH_STREAM.LEVEL_IDC`` must be at least 21 at
-multi-camera and at least 11 at sensor-node.
+multi-camera and at least 11 at sensor-node (``FV_BELT_LEVEL_MIN``); ``doc/registers.rst`` refuses
+a lower value with PSLVERR.

@@ -257,17 +257,20 @@ Each MB row's CAVLC output goes to a staging slot of its channel; the NAL packer
 of a slice in raster order. Slots are defined by the channel's registers:
 
 - slot *s* (0 <= *s* < ``CH_STG_SLOT_CNT.COUNT``) starts at ``CH_STG_BASE + s *
-  CH_STG_SLOT_SIZE.BYTES``; COUNT is at least 4 and SLOT_SIZE a multiple of 256 bytes.
+  CH_STG_SLOT_SIZE.BYTES``; COUNT is 4 to 16 (``FV_STG_SLOT_W`` = 4 bits of slot index) and
+  SLOT_SIZE a multiple of 256 bytes below 1 MB (``FV_STG_SZ_W`` = 20 bits).
 - The channel's MB rows take slots in dispatch order, cyclically: the row dispatched after the
   row in slot *s* takes slot *s* + 1 (0 after COUNT - 1). The slot counters (context RAM,
   STG_WR and STG_RD) start at 0 when ``CH_CTRL.EN`` is set and run on across frames.
 - A group (or, at the last group of a frame, its rows) is dispatched only when as many slots as
   it has rows are free. The packer frees a slot after it has read the row's body; rows of an
   aborted frame are freed without packing.
-- A row is ready for the packer when the write responses of its body and its header have
-  returned; the header is written after the body.
+- A row is ready for the packer when the write responses of its body, its I_PCM point table
+  entries and its header have returned; the header is written after the body.
 
-Slot layout: a 32-byte header, then the body from slot offset 32.
+Slot layout: a 32-byte header at offset 0, the I_PCM point table at offset 32 with room for
+PCMCAP = 4 ceil(W_mb / 4) entries of 4 bytes, then the body from slot offset BODY = 32 + 4 PCMCAP
+(a multiple of 16; 1,056 for W_mb = 256, 128 for W_mb = 22).
 
 =======  ==========  ====================================================================
 Offset   Name        Content
@@ -280,42 +283,58 @@ Offset   Name        Content
 0x10     INFO        [5:0] ROW_QP, [13:8] END_QP, [16] CARRIER, [17] FIRST (first row of its
                      slice), [18] LAST (last row of its slice)
 0x14     SEQ         [15:0] row sequence number of the channel (dispatch count mod 65,536)
-0x18     reserved
+0x18     PCMN        [15:0] PCM_COUNT: entries of the I_PCM point table (I_PCM MBs of the row)
 0x1C     reserved
 =======  ==========  ====================================================================
 
 - A row without any coded MB has LEAD_SKIP = MB_COUNT, TRAIL_SKIP = 0 and BITS = 0. In I slices
   LEAD_SKIP = TRAIL_SKIP = 0.
-- ROW_QP is the QP of the row's MBs (one QP per row); END_QP is QP\ :sub:`Y` after the row's
-  last MB as a decoder derives it (the QP\ :sub:`Y,PRED` of the next row's first MB).
+- ROW_QP is the QP of the row's MBs (one QP per row). END_QP is written equal to ROW_QP; the
+  packer does not use it (it tracks QP\ :sub:`Y` itself, below, since a later row without a
+  carrier leaves QP\ :sub:`Y` at the previous row's value, which the coder does not know).
 - CARRIER = 1 when the row is not the first row of its slice: its carrier MB (the row's first
   MB, or the MB that ``doc/algorithms-coding.rst`` names for the I_PCM case) has its
   mb_qp_delta left out of the body, and QPD_POS is the body bit offset where it belongs. With
   CARRIER = 0, QPD_POS is 0 and ignored.
 
 Body: the row's slice_data() bits as RBSP (no emulation prevention), MSB first in bytes: body
-bit *n* is bit 7 - (*n* mod 8) of slot byte 32 + floor(*n* / 8). The body holds the syntax
+bit *n* is bit 7 - (*n* mod 8) of slot byte BODY + floor(*n* / 8). The body holds the syntax
 elements of the row's MBs in order, including the mb_skip_run values between coded MBs of the
 row, except: the mb_skip_run before the row's first coded MB, the mb_skip_run after its last
-coded MB, and the carrier MB's mb_qp_delta. The bits after the body's last bit up to the end of
-the last written bus beat are zero; bytes beyond it are not written.
+coded MB, the carrier MB's mb_qp_delta and the pcm_alignment_zero_bits of I_PCM MBs. The bits
+after the body's last bit up to the end of the last written bus beat are zero; bytes beyond it
+are not written.
 
-Overflow: a row whose body would pass the slot end (more than SLOT_SIZE - 32 bytes) is
+I_PCM point table: entry *i* (0 <= *i* < PCM_COUNT), the 32-bit word at slot offset 32 + 4 *i*,
+is the body bit offset PCM_POS[*i*] right after the mb_type of the row's *i*-th I_PCM MB, where
+the packer inserts pcm_alignment_zero_bits; the entries increase with *i*. Entries at *i* >=
+PCM_COUNT are not written. The coder writes an entry when it codes the I_PCM MB (a partial-beat
+write). The segment ends of ``doc/algorithms-coding.rst`` (row staging and joining) are QPD_POS
+(insert mb_qp_delta), the PCM_POS entries (byte-align) and BITS (end of row); QPD_POS never
+equals a PCM_POS entry (the carrier is not I_PCM and has bits after its insertion point).
+
+Overflow: a row whose body would pass the slot end (more than SLOT_SIZE - BODY bytes) is
 truncated: no byte beyond the slot is written, and the frame is aborted with FSTAT
-STAGING_OVERFLOW. With the Main-profile bound of 3,200 bits per macroblock_layer, a slot of at
-least 32 + 400 W_mb bytes (rounded up to 256) never overflows.
+STAGING_OVERFLOW. With the Main-profile bound of 3,200 bits per macroblock_layer, and at most one
+bit more per MB for the mb_skip_run values inside the body (a run of *s* skipped MBs takes at
+most 1 + 2 *s* bits), the body of a row has at most 3,201 W_mb bits; a slot of at least BODY +
+401 W_mb + 16 bytes (rounded up to 256: 103,936 bytes for W_mb = 256, 9,216 for W_mb = 22) never
+overflows.
 
 Joining rows (the packer, per slice): with ``pend = 0`` and ``qp_prev`` = slice QP = ROW_QP of
 the slice's first row, for each row in raster order:
 
-1. If LEAD_SKIP < MB_COUNT: in P and B slices write ue(pend + LEAD_SKIP); if CARRIER = 1 write
-   body bits [0, QPD_POS), then se(ROW_QP - qp_prev), then body bits [QPD_POS, BITS); else write
-   body bits [0, BITS). Then ``pend = TRAIL_SKIP`` and ``qp_prev = END_QP``.
+1. If LEAD_SKIP < MB_COUNT: in P and B slices write ue(pend + LEAD_SKIP); then write body bits
+   [0, BITS) in order, and at each segment end on the way: at QPD_POS (CARRIER = 1) write
+   se(ROW_QP - qp_prev) and set ``qp_prev = ROW_QP``; at each PCM_POS[*i*] write zero bits up to
+   the next byte boundary of the RBSP (none when already aligned). Then ``pend = TRAIL_SKIP``.
 2. Else ``pend = pend + MB_COUNT``.
 
-After the slice's last row: if pend > 0, write ue(pend); then rbsp_slice_trailing_bits. The
-slice header before the first row carries slice_qp_delta = slice QP - 26. Rate control keeps
-ROW_QP - qp_prev within -26 to +25.
+A row without a carrier leaves ``qp_prev`` unchanged (its MBs are all I_PCM, or it is the slice's
+first row, whose QP is the slice QP). After the slice's last row: if pend > 0, write ue(pend);
+then rbsp_slice_trailing_bits. The slice header before the first row carries slice_qp_delta =
+slice QP - 26. Rate control keeps every ROW_QP of a slice within 12 of the slice QP, so
+ROW_QP - qp_prev lies in -24 to +24, inside the standard's -26 to +25.
 
 Bitstream ring
 --------------
@@ -408,7 +427,8 @@ Bits       Name         Meaning
 65:58      HMB_M1       H_mb - 1 of the current sequence
 81:66      SLICE_IDX    index of the next slice of the frame (slice table)
 82         SEQ_OK       an SPS and PPS have been written since CH_CTRL.EN
-95:83      -            reserved
+83         FME_ON       fractional search of the frame in progress (``doc/algorithms-me.rst``)
+95:84      -            reserved
 127:96     T_START      ``TIMER.TICK`` at the frame's first MB dispatch
 131:128    D16_L0       next group's belt offset for L0 (P and B), signed, 16-row units
 135:132    D16_L1       next group's belt offset for L1 (B), signed, 16-row units
@@ -417,15 +437,13 @@ Bits       Name         Meaning
 160:152    STG_USED     slots assigned and not yet freed
 176:161    STG_SEQ      row sequence number of the next row
 255:177    -            reserved
-287:256    RC_BUF       rate control: virtual buffer fullness in bits, signed
-319:288    RC_FBITS     rate control: bits of the frame so far
-351:320    RC_PBITS     rate control: bits of the previous frame
-357:352    RC_QP        rate control: QP of the last row dispatched
-363:358    RC_FQP       rate control: QP of the frame's first row
-379:364    RC_FCNT      rate control: frames coded since rate control started
-383:380    -            reserved
-511:384    RC_AUX       rate control: further state that ``doc/algorithms-coding.rst``
-                        defines, from bit 384 up; unused bits zero
+291:256    RC_VBUF      rate control VBUF: virtual-buffer deviation, 1/16 bit, signed
+307:292    RC_NDONE     rate control N_DONE: MBs counted since the last reset, mod 2^16
+323:308    RC_NDISP     rate control N_DISP: index of the next MB to dispatch, mod 2^16
+329:324    RC_QPPREV    rate control QP_PREV: QP of the previous row of the frame
+335:330    RC_QPSLICE   rate control QP_SLICE: QP of the current slice's first row
+336        RC_FIRST     rate control FIRST: the next row is the first of its frame
+511:337    -            reserved
 539:512    PK_WP        packer: internal ring offset *W*
 567:540    PK_SSTART    packer: ring offset of the slice in progress
 599:568    PK_FBYTES    packer: bytes of the frame published so far
@@ -441,13 +459,17 @@ Bits       Name         Meaning
 685:681    PK_BEATN     packer: bytes held in PK_BEAT (0..16)
 686        PK_INSL      packer: a slice is in progress
 687        PK_QPDONE    packer: the carrier's mb_qp_delta of the row in progress is written
-767:688    -            reserved
+696:688    PK_PCMI      packer: next I_PCM point table entry of the row in progress
+767:697    -            reserved
 895:768    PK_BEAT      packer: partial output beat, byte *k* at bits 768 + 8 *k* + 7 .. 768 + 8 *k*
 1023:896   -            reserved
 =========  ===========  ================================================================
 
 The belt offsets D16_L0 and D16_L1 are final at a group boundary (``doc/belt.rst``: the average
 covers only MBs of the finished group), so no partial averaging state needs saving. The
-rate-control fields' values are defined by ``doc/algorithms-coding.rst``. The packer fields
+rate-control fields are exactly the rate state of ``doc/algorithms-coding.rst`` (rate control,
+state per channel) except SIZE_Q, the queue of up to K = 32 sizes of 12 bits not yet counted,
+which rc holds per channel beside the record; rc may hold the RC fields in its own per-channel
+storage with this layout (``doc/interfaces.rst``, rate control). The packer fields
 belong to the NAL packer, which may hold them in its own per-channel RAM with this layout; it
 packs a preempted channel's staged rows independently of the channel's scheduling.

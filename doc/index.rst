@@ -10,35 +10,24 @@ multi-camera and sensor-node.
 This specification comes before the RTL: the RTL and the reference model are written from it
 independently and must agree.
 
-.. toctree::
-   :maxdepth: 2
-   :caption: Specification
+Pages of the specification (reStructuredText, each readable on its own with docutils; a page
+refers to another by its file name):
 
-   architecture
-   interfaces
-   formats
-   belt
-   algorithms-me
-   algorithms-coding
-   registers
-   integration
-   testplan
-   known-issues
+- ``architecture.rst``: units, clock domains, coding order, slices, the MB pipeline, the
+  frame-parameter table, ordering and error handling
+- ``interfaces.rst``: every interface between units, to the signal
+- ``formats.rst``: memory formats (descriptor, tiles, staging slots, bitstream ring, save area)
+  and the context RAM
+- ``belt.rst``: the sliding reference cache
+- ``algorithms-me.rst``: motion-estimation algorithms
+- ``algorithms-coding.rst``: intra, mode decision, transform, rate control, bitstream syntax
+- ``registers.rst``: the register map (it includes the generated ``registers_table.rst``)
+- ``integration.rst``: ports, clocks, resets, memory and bring-up for the SoC integrator
+- ``testplan.rst``: features, cover points and tests
+- ``known-issues.rst``: features not built, missed targets, failing tests, checks not run
 
-.. toctree::
-   :maxdepth: 1
-   :caption: Unit microarchitecture
-
-   sched
-   mem
-   src
-   refc
-   ime
-   fme
-   md
-   tq
-   nbr
-   dbf
-   ec
-   rc
-   common
+Unit microarchitecture pages, one per unit, are added with the units: ``sched.rst``, ``mem.rst``,
+``src.rst``, ``refc.rst``, ``ime.rst``, ``fme.rst``, ``md.rst``, ``tq.rst``, ``nbr.rst``,
+``dbf.rst``, ``ec.rst``, ``rc.rst`` and ``common.rst``. Until a page exists, the pages above that
+name it (for example doc/refc.rst) refer to what it will fix; this index lists it when it is
+written.

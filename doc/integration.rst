@@ -145,16 +145,17 @@ All addresses are encoder (AXI) addresses below 2^40. The layouts are in doc/for
      - Alignment
      - Registers
    * - Descriptor ring
-     - ``CH_DESC_SIZE`` (2 to 65,535) times the descriptor size of doc/formats.rst
-     - 64 bytes
+     - ``CH_DESC_SIZE`` (2 to 65,535) times the descriptor size of doc/formats.rst (128 bytes)
+     - 128 bytes
      - ``CH_DESC_BASE_LO/HI``, ``CH_DESC_SIZE``
    * - Row staging
-     - ``CH_STG_SLOT_CNT`` (4 to 255; 8 recommended, so that a group is dispatched while the
+     - ``CH_STG_SLOT_CNT`` (4 to 16; 8 recommended, so that a group is dispatched while the
        previous group's rows are packed) times ``CH_STG_SLOT_SIZE``; a slot holds one MB row's
-       CAVLC output: at least 400 bytes (3,200 bits, the Main-profile bound per macroblock) per
-       MB column of the widest frame plus the slot header of doc/formats.rst, rounded up to a
-       multiple of 256 (102,656 bytes for 4096 pixels). A smaller slot aborts frames with
-       status STAGING_OVERFLOW.
+       CAVLC output: the slot header and I_PCM point table of doc/formats.rst plus 401 bytes
+       (3,200 bits, the Main-profile bound per macroblock, and the row's skip runs) per MB
+       column of the widest frame and 16 bytes, rounded up to a multiple of 256 (103,936 bytes
+       for 4096 pixels, 9,216 for 352); below 1 MB. A smaller slot aborts frames with status
+       STAGING_OVERFLOW.
      - 256 bytes
      - ``CH_STG_BASE_LO/HI``, ``CH_STG_SLOT_SIZE``, ``CH_STG_SLOT_CNT``
    * - Context save area

@@ -5,9 +5,9 @@ This page fixes every interface between units to the signal. Widths are the loca
 ``rtl/include/fv_cfg_derived.vh`` (configuration-derived), ``fv_defs.vh`` (encodings) and
 ``fv_if.vh`` (record layouts); a record named R has the field layout FV_R_* given there and
 width FV_R_W. Values for the two configurations are given where they matter as
-"multi-camera / sensor-node". :doc:`architecture` gives the context; memory layouts are in
-:doc:`formats`, the belt in :doc:`belt`, algorithms in :doc:`algorithms-me` and
-:doc:`algorithms-coding`.
+"multi-camera / sensor-node". doc/architecture.rst gives the context; memory layouts are in
+doc/formats.rst, the belt in doc/belt.rst, algorithms in doc/algorithms-me.rst and
+doc/algorithms-coding.rst.
 
 .. contents::
    :local:
@@ -175,7 +175,7 @@ Both are registers in sch. An entry changes only while its valid bit is low; it 
 completely before its valid bit rises, and its valid bit rises before the run's first MB
 command, group-start event or row QP request. A unit selects an entry with the tag of the MB
 it works on (a 4:1 multiplexer) and may register the fields it needs at MB entry. Fields and
-readers: :doc:`architecture`, frame-parameter table.
+readers: doc/architecture.rst, frame-parameter table.
 
 MB command (MB sequencer to src, rfc and nbr)
 ---------------------------------------------
@@ -225,7 +225,7 @@ The MB header FV_MBH is also the first field of every later stage header:
      - MB column and row in the frame
    * - POS
      - FV_POS_W (16 / 9)
-     - coding-order position in the frame (:doc:`architecture`, coding order)
+     - coding-order position in the frame (doc/architecture.rst, coding order)
    * - DEPV, DEP
      - 1, FV_POS_W
      - DEPV = 1 when A, B or C is available; DEP = position of the latest-coded available
@@ -246,7 +246,7 @@ The MB header FV_MBH is also the first field of every later stage header:
        slice's first row), QPD (x = 0 and not SLC_ROW0: the MB carries the row's mb_qp_delta)
    * - QP
      - FV_QP_W (6)
-     - QP of the MB's row, from rc (:ref:`if-rc`)
+     - QP of the MB's row, from rc (rate control below)
    * - STG
      - FV_STG_SLOT_W (4)
      - row staging slot of the MB's row, assigned by sch
@@ -258,7 +258,7 @@ The MB header FV_MBH is also the first field of every later stage header:
 sch dispatches an MB only when: its tag is valid; for the first MB of a row (ROW_FIRST), the row
 QP response has arrived; for the first MB of a group (GRP_FIRST), the channel has as many free
 staging slots as the group has rows (doc/formats.rst) and the group-start event has been sent;
-the ordering rules of :doc:`architecture` hold. Frame start, for the latency target, is the
+the ordering rules of doc/architecture.rst hold. Frame start, for the latency target, is the
 dispatch cycle of the frame's first MB on the src stream.
 
 Group-start event (sch to rfc)
@@ -403,7 +403,9 @@ luma pixels (4 subsampled pixels), signed; SPY[k], the row of element k in frame
 luma rows (2 subsampled rows), signed. Element k covers partition column SPX + k, so the
 elements are consecutive in x (independent banks) with independently chosen rows; ime forms
 its stair-shaped loads this way (doc/algorithms-me.rst gives the load schedule, doc/belt.rst
-the banking that makes every such request conflict-free). A request must lie inside the
+the banking that makes every such request conflict-free: bank by the ring position of the
+tile column, which rfc derives from SPX and the MB's lease). Both B belts share the banks, so a
+request reads one list; ime searches L0, then L1. A request must lie inside the
 MB's lease and the belt's rows.
 
 Block reads (refinement regions, mode decision, luma MC):
@@ -528,7 +530,10 @@ Fractional to mode decision (fme to md)
 
 Ping-pong handoff with header ``fme_md_hdr_*`` (FV_FMH: MBH, LUSE, TYP[2] the two delivered
 partition types, PMV[l]), pixel buffer ``fme_md_wr_*`` (source) and result RAM
-``fme_md_rw_*`` (FV_FMR, entry pidx), release ``fme_md_rel``.
+``fme_md_rw_*`` (FV_FMR, entry pidx), release ``fme_md_rel``. When the frame's FME field
+(FV_FTB_FME, FME_ON of doc/algorithms-me.rst) is 0, fme bypasses the fractional stage: it writes
+the refinement results into the same handoff (integer MVs, costs CI, direction as
+doc/algorithms-me.rst states), so md sees the same interface either way.
 
 FV_FMR entry pidx: VLD (a partition of a delivered type); PD (FV_PD_L0, FV_PD_L1 or
 FV_PD_BI; always L0 in P frames); MV[l], the quarter-pel MV of each list the direction uses
@@ -694,8 +699,8 @@ CAVLC, row staging and the NAL packer
 vlc writes the bits of each MB (RBSP, without emulation prevention, without mb_skip_run at
 the row's ends) into the staging slot STG of its row through client STGW (slot address
 STGB + slot x STGSZ, layout in doc/formats.rst, including the I_PCM alignment points and
-the mb_qp_delta insertion point). A row whose bits exceed STGSZ sets RWF_OVF, reports
-``vlc_sch_ovf`` and writes nothing past the slot.
+the mb_qp_delta insertion point). A row whose body exceeds the slot (STGSZ minus the header and
+the I_PCM point table) sets RWF_OVF, reports ``vlc_sch_ovf`` and writes nothing past the slot.
 
 .. list-table::
    :header-rows: 1
@@ -735,9 +740,10 @@ FV_ROWR fields, the same values vlc writes into the slot header (doc/formats.rst
 start a row without reading the header first: TAG, CH, MBY, STG; NBITS (body bits); LEAD,
 TRAIL (skipped MBs before the first and after the last coded MB; a row without coded MB has
 LEAD = W, TRAIL = 0, NBITS = 0); CARR, QPDP (the row has a carrier whose mb_qp_delta the
-packer inserts at body bit QPDP); PCMN (number of byte-align points, one after each I_PCM
-mb_type, whose positions the slot records); QP (row QP), ENDQP (QP_Y after the row's last
-MB); FLG (FV_RWF_*). Rows of different rows of a slice arrive in coding order; nal joins them
+packer inserts at body bit QPDP; slot QPD_POS); PCMN (number of byte-align points, one after
+each I_PCM mb_type, whose body bit offsets are the slot's I_PCM point table, slot PCM_COUNT);
+QP (row QP), ENDQP (slot END_QP, equal to QP; the packer tracks QP_Y itself); FLG (FV_RWF_*).
+Rows of different rows of a slice arrive in coding order; nal joins them
 in raster order per slice (SLC_ROW0 to SLC_LAST), serves channels in slice order, reads the
 slots through client STGR and writes the ring through client BSW. doc/algorithms-coding.rst
 gives the join, the header syntax and emulation prevention.
@@ -769,12 +775,12 @@ Rate control
      - vlc -> rc
      - coded sizes (BITS = macroblock_layer bits, 0 for skipped MBs)
 
-K-position rule. rc answers the request for the row whose first MB has position p only when
-it has counted every size report the rule uses: the reports of the same frame with
-POS <= p - FV_RC_K and all reports of the channel's earlier frames (FV_RC_K = 32, larger
-than the number of MBs between dispatch and size report, so dispatch waits only at a frame's
-first rows). doc/algorithms-coding.rst defines the virtual-buffer arithmetic on these sizes
-and must state the same rule. rc holds the rate-control fields of each channel's context
+K-position rule (doc/algorithms-coding.rst, the row QP and the K rule, is the definition). rc
+answers the request for the row whose first MB has coding-order index G (counted across the
+channel's frames since the last IDR reset) only when it has counted the sizes of exactly the MBs
+with index 0 .. G - FV_RC_K, and no later one (FV_RC_K = 32, larger than the number of MBs
+between dispatch and size report, so the wait is a safeguard that almost never stalls
+dispatch). rc holds the rate-control fields of each channel's context
 record (RC_*, doc/formats.rst) in its own per-channel storage, as nal holds the packer fields;
 nothing is transferred on preemption. rc maps POS to its coding-order index G since the last
 reset (doc/algorithms-coding.rst) from the frame sizes in the table.

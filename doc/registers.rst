@@ -80,11 +80,14 @@ An access completes with ``PSLVERR`` high, changes nothing and (for a read) retu
    area, bitstream ring base and size) while ``CH_CTRL.EN`` is 1 or ``CH_STATUS.BUSY`` is 1;
 4. it writes a field with a legal range (column Range of the description) outside that range,
    or ``CH_RC_QP`` with ``QP_MIN`` above ``QP_MAX``, or ``CH_DESC_HEAD`` at or above
-   ``CH_DESC_SIZE``, or ``CH_BS_RD_PTR`` at or above ``CH_BS_SIZE``;
+   ``CH_DESC_SIZE``, or ``CH_BS_RD_PTR`` at or above ``CH_BS_SIZE``, or
+   ``CH_STREAM.LEVEL_IDC`` outside its configuration's legal range: 21 to 52 in multi-camera,
+   11 to 52 in sensor-node (the lowest level whose vertical motion-vector range holds every
+   vector the belt allows, doc/belt.rst, level constraint; ``FV_BELT_LEVEL_MIN``);
 5. it writes a register marked full (``CTRL``, ``CH_CTRL``, ``CH_ABORT``, ``CH_DESC_HEAD``,
    ``CH_BS_RD_PTR``: registers whose write starts an action) with ``PSTRB`` other than 1111;
 6. it sets ``CH_CTRL.EN`` while the channel setup is invalid: ``CH_DESC_SIZE`` below 2,
-   ``CH_STG_SLOT_CNT`` below 4, ``CH_STG_SLOT_SIZE`` or ``CH_BS_SIZE`` zero;
+   ``CH_STG_SLOT_CNT`` below 4 or above 16, ``CH_STG_SLOT_SIZE`` or ``CH_BS_SIZE`` zero;
 7. it accesses a shadow or core register other than ``CTRL`` while ``CTRL.SOFT_RST`` reads 1.
 
 Byte strobes
@@ -105,7 +108,11 @@ When values take effect
 - ``CH_STREAM.LEVEL_IDC`` and ``CHROMA_QP_OFS``: sampled at the dispatch of every frame that
   writes SPS and PPS (every IDR frame and every frame whose descriptor asks for them), so the
   stream never carries a PPS that disagrees with its slices. ``SLICE_H``: sampled at every
-  frame dispatch.
+  frame dispatch; it is the slice height of a frame whose descriptor has ``CTRL.SLICE_H`` = 3
+  (doc/formats.rst, CTRL word; codes 0 to 2 in the descriptor override it).
+- ``CTRL.FME_EN``: sampled at every frame's first MB dispatch and held for the frame
+  (doc/algorithms-me.rst, fractional-search enable); software normally leaves it at 1, and
+  writes of ``CTRL`` keep it as read.
 - Rate control (``CH_RC_*``): sampled at every frame dispatch; the rate state carried from frame
   to frame lives in the context RAM.
 - ``CH_WRR_WEIGHT``, ``CH_DL_POLICY``: at the next scheduling decision. ``CH_QOS``: on the
@@ -154,7 +161,8 @@ Descriptor ring and doorbell
 ============================
 
 Each channel's descriptor ring holds ``CH_DESC_SIZE`` descriptors (layout and size in
-doc/formats.rst) at ``CH_DESC_BASE``. ``CH_DESC_HEAD`` is written by software, ``CH_DESC_TAIL``
+doc/formats.rst: 128 bytes each) at ``CH_DESC_BASE``, which is 128-byte aligned (address bits 6:0
+read zero). ``CH_DESC_HEAD`` is written by software, ``CH_DESC_TAIL``
 by hardware. Entries from TAIL to HEAD - 1 (modulo the size) belong to the hardware; the others
 to software. The ring is empty when HEAD equals TAIL and full when HEAD + 1 equals TAIL modulo
 the size (one entry stays unused). Writing ``CH_DESC_SIZE`` clears both pointers.
@@ -244,8 +252,9 @@ Error capture
 =============
 
 On the first ``SLVERR`` or ``DECERR`` of a channel while ``CH_ERR_INFO.VALID`` is 0, the core
-records the burst's start address (``CH_ERR_ADDR_LO``/``HI``), its client (AXI ID, encodings in
-doc/interfaces.rst), its response and direction, and sets ``VALID``. Further errors are not
+records the burst's start address (``CH_ERR_ADDR_LO``/``HI``), its client (AXI ID: the client
+numbers ``FV_CLI_*`` of ``rtl/include/fv_defs.vh``, listed in doc/interfaces.rst), its response
+and direction, and sets ``VALID``. Further errors are not
 recorded until software writes 1 to ``VALID``. The frame owning the burst ends with status
 BUS_ERROR (``FRAME_ERR``).
 

@@ -143,7 +143,7 @@ full (written only with PSTRB all ones).
      - channel
      - shadow
      - lock
-     - Descriptor ring base, address bits 31:0 (64-byte aligned)
+     - Descriptor ring base, address bits 31:0 (128-byte aligned, the descriptor size)
    * - 0x024
      - CH_DESC_BASE_HI
      - channel
@@ -239,7 +239,8 @@ full (written only with PSTRB all ones).
      - channel
      - shadow
      -  
-     - Stream parameters (SPS and PPS fields sampled at each frame that writes SPS and PPS; SLICE_H sampled at each frame)
+     - Stream parameters (SPS and PPS fields sampled at each frame that writes SPS and PPS; SLICE_H
+       sampled at each frame)
    * - 0x070
      - CH_REG_RATE
      - channel
@@ -257,7 +258,8 @@ full (written only with PSTRB all ones).
      - channel
      - shadow
      -  
-     - Rate-control mode (doc/algorithms-coding.rst, rate control; sampled at each frame's first MB dispatch)
+     - Rate-control mode (doc/algorithms-coding.rst, rate control; sampled at each frame's first MB
+       dispatch)
    * - 0x084
      - CH_RC_QP
      - channel
@@ -413,7 +415,8 @@ Encodings
    * - FSTAT
      - SKIPPED_LATE
      - 6
-     - Non-reference real-time frame skipped: deadline passed before dispatch (CH_DL_POLICY.LATE_SKIP)
+     - Non-reference real-time frame skipped: deadline passed before dispatch
+       (CH_DL_POLICY.LATE_SKIP)
    * - RESP
      - SLVERR
      - 2
@@ -635,17 +638,27 @@ Register fields
      - EN
      - RW
      - 0
-     - 1: the scheduler fetches descriptors of enabled channels; 0: no new frame starts (frames in flight finish)
+     - 1: the scheduler fetches descriptors of enabled channels; 0: no new frame starts (frames in
+       flight finish)
    * - 1
      - IRQ_EN
      - RW
      - 0
      - 1: irq follows IRQ_SUMMARY.PEND; 0: irq low
+   * - 2
+     - FME_EN
+     - RW
+     - 1
+     - 1: fractional search runs (FME_ON = CFG_FME_EN and FME_EN); 0: refinement results go straight
+       to mode decision. Reads 0 when the configuration has no fractional unit. Sampled at each
+       frame's first MB dispatch
    * - 8
      - SOFT_RST
      - W1S
      - 0
-     - Write 1: stop dispatch; wait for every AXI transaction to complete (writes of frames in flight are dropped); then reset the core and AXI domains. Reads 1 until done. Clears EN and every CH_CTRL.EN
+     - Write 1: stop dispatch; wait for every AXI transaction to complete (writes of frames in
+       flight are dropped); then reset the core and AXI domains. Reads 1 until done. Clears EN and
+       every CH_CTRL.EN
 
 .. rubric:: GSTATUS (0x024, global)
 
@@ -696,7 +709,8 @@ Register fields
      - DIV
      - RW
      - 0x1F3
-     - TIMER.TICK advances every DIV+1 core cycles (reset: 1 us at 500 MHz); a write restarts the prescaler count
+     - TIMER.TICK advances every DIV+1 core cycles (reset: 1 us at 500 MHz); a write restarts the
+       prescaler count
 
 .. rubric:: IRQ_SUMMARY (0x030, global)
 
@@ -735,7 +749,9 @@ Register fields
      - EN
      - RW
      - 0
-     - 1: fetch and run descriptors from TAIL up to HEAD. Setting it with an invalid setup (see integration) gives PSLVERR. Cleared by hardware on abort and soft reset; clearing it lets the frame in flight finish
+     - 1: fetch and run descriptors from TAIL up to HEAD. Setting it with an invalid setup (see
+       integration) gives PSLVERR. Cleared by hardware on abort and soft reset; clearing it lets the
+       frame in flight finish
 
 .. rubric:: CH_STATUS (0x004, channel)
 
@@ -799,7 +815,8 @@ Register fields
      - ABORT
      - W1S
      - 0
-     - Write 1: abort the channel's frames in flight and clear CH_CTRL.EN. Reads 1 until the frames have drained; then ABORT_DONE is raised
+     - Write 1: abort the channel's frames in flight and clear CH_CTRL.EN. Reads 1 until the frames
+       have drained; then ABORT_DONE is raised
 
 .. rubric:: CH_CLASS (0x00C, channel)
 
@@ -833,7 +850,9 @@ Register fields
      - LATE_SKIP
      - RW
      - 0
-     - 0: a frame whose deadline has passed is coded and counted in CH_DL_MISS; 1: a non-reference frame whose deadline passed before dispatch is skipped (FSTAT SKIPPED_LATE); reference frames are always coded
+     - 0: a frame whose deadline has passed is coded and counted in CH_DL_MISS; 1: a non-reference
+       frame whose deadline passed before dispatch is skipped (FSTAT SKIPPED_LATE); reference frames
+       are always coded
 
 .. rubric:: CH_WRR_WEIGHT (0x014, channel)
 
@@ -880,11 +899,11 @@ Register fields
      - Access
      - Reset
      - Description
-   * - 31:6
+   * - 31:7
      - ADDR
      - RW
      - 0
-     - Address bits 31:6; bits 5:0 read zero
+     - Address bits 31:7; bits 6:0 read zero
 
 .. rubric:: CH_DESC_BASE_HI (0x024, channel)
 
@@ -935,7 +954,8 @@ Register fields
      - HEAD
      - RW
      - 0
-     - Index after the last descriptor written by software; below ENTRIES. A write that changes it starts fetching. The ring is full when HEAD+1 modulo ENTRIES equals TAIL
+     - Index after the last descriptor written by software; below ENTRIES. A write that changes it
+       starts fetching. The ring is full when HEAD+1 modulo ENTRIES equals TAIL
 
 .. rubric:: CH_DESC_TAIL (0x030, channel)
 
@@ -952,7 +972,8 @@ Register fields
      - TAIL
      - RO
      - 0
-     - Index of the oldest descriptor not yet completed; entries from TAIL to HEAD-1 belong to hardware
+     - Index of the oldest descriptor not yet completed; entries from TAIL to HEAD-1 belong to
+       hardware
 
 .. rubric:: CH_STG_BASE_LO (0x034, channel)
 
@@ -999,11 +1020,12 @@ Register fields
      - Access
      - Reset
      - Description
-   * - 23:8
+   * - 19:8
      - BYTES
      - RW
      - 0
-     - Slot size in bytes, a multiple of 256 (not zero for CH_CTRL.EN); bits 7:0 read zero
+     - Slot size in bytes, a multiple of 256 below 1 MB (not zero for CH_CTRL.EN); bits 7:0 read
+       zero
 
 .. rubric:: CH_STG_SLOT_CNT (0x040, channel)
 
@@ -1016,11 +1038,11 @@ Register fields
      - Access
      - Reset
      - Description
-   * - 7:0
+   * - 4:0
      - COUNT
      - RW
      - 0
-     - Slots (4 or more for CH_CTRL.EN); slot i starts at base + i * slot size
+     - Slots (4 to 16 for CH_CTRL.EN); slot i starts at base + i * slot size
 
 .. rubric:: CH_SAVE_BASE_LO (0x044, channel)
 
@@ -1122,7 +1144,8 @@ Register fields
      - PTR
      - RO
      - 0
-     - Byte offset after the last byte of the last published slice; updated when the slice's last write response has returned, before SLICE_DONE
+     - Byte offset after the last byte of the last published slice; updated when the slice's last
+       write response has returned, before SLICE_DONE
 
 .. rubric:: CH_BS_RD_PTR (0x060, channel)
 
@@ -1139,7 +1162,8 @@ Register fields
      - PTR
      - RW
      - 0
-     - Byte offset of the next byte software will consume; below the ring size. Free space is RD_PTR - WR_PTR - 1 modulo the size
+     - Byte offset of the next byte software will consume; below the ring size. Free space is RD_PTR
+       - WR_PTR - 1 modulo the size
 
 .. rubric:: CH_STREAM (0x064, channel)
 
@@ -1156,7 +1180,8 @@ Register fields
      - LEVEL_IDC
      - RW
      - 0x33
-     - SPS level_idc
+     - SPS level_idc; legal 21 to 52 in multi-camera, 11 to 52 in sensor-node (the belt's vertical
+       MV range, FV_BELT_LEVEL_MIN); other values give PSLVERR
    * - 12:8
      - CHROMA_QP_OFS
      - RW
@@ -1166,7 +1191,8 @@ Register fields
      - SLICE_H
      - RW
      - 0
-     - SLICE code used when the descriptor asks for the channel default (legal 0 to 2; other values give PSLVERR)
+     - SLICE code used by a frame whose descriptor CTRL.SLICE_H is 3 (the channel default) (legal 0
+       to 2; other values give PSLVERR)
 
 .. rubric:: CH_REG_RATE (0x070, channel)
 
@@ -1217,7 +1243,8 @@ Register fields
      - MODE
      - RW
      - 0
-     - RC code (RC_MODE): 0 fixed QP, 1 CBR, 2 VBR (legal 0 to 2; other values give PSLVERR)
+     - RC code (RC_MODE): 0 fixed QP, 1 CBR, 2 VBR; 3 is refused (legal 0 to 2; other values give
+       PSLVERR)
 
 .. rubric:: CH_RC_QP (0x084, channel)
 
@@ -1261,7 +1288,8 @@ Register fields
      - QP_MIN
      - RW
      - 0
-     - RC_QP_MIN: lowest QP (QP_MIN <= QP_MAX, else PSLVERR) (legal 0 to 51; other values give PSLVERR)
+     - RC_QP_MIN: lowest QP (QP_MIN <= QP_MAX, else PSLVERR) (legal 0 to 51; other values give
+       PSLVERR)
    * - 13:8
      - QP_MAX
      - RW
@@ -1271,7 +1299,8 @@ Register fields
      - DQP_ROW
      - RW
      - 2
-     - RC_DQP_ROW: largest QP change from one row to the next in a frame (legal 0 to 12; other values give PSLVERR)
+     - RC_DQP_ROW: largest QP change from one row to the next in a frame (legal 0 to 12; other
+       values give PSLVERR)
 
 .. rubric:: CH_RC_TGT_MB_I (0x08C, channel)
 
@@ -1390,7 +1419,8 @@ Register fields
      - CLIENT
      - RO
      - 0
-     - Internal client (its AXI ID) of the failing burst
+     - Internal client of the failing burst: its AXI ID, FV_CLI_* of rtl/include/fv_defs.vh
+       (doc/interfaces.rst client list)
    * - 9:8
      - RESP
      - RO
@@ -1439,7 +1469,8 @@ Register fields
      - COUNT
      - RO
      - 0
-     - Real-time frames completed after their deadline or skipped late (saturating; cleared by CH_CTRL.EN rising)
+     - Real-time frames completed after their deadline or skipped late (saturating; cleared by
+       CH_CTRL.EN rising)
 
 .. rubric:: CH_INT_STATUS (0x0C0, channel)
 

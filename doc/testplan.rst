@@ -39,7 +39,8 @@ The host-side driver test runs from the repository root with::
 Common cells
 ============
 
-Unit testbenches of the common cells (dv/unit/common), random traffic with backpressure from random initial state; the bound checkers of dv/assert/common run in each.
+Unit testbenches of the common cells (dv/unit/common), random traffic with backpressure from random
+initial state; the bound checkers of dv/assert/common run in each.
 
 .. list-table::
    :header-rows: 1
@@ -94,7 +95,8 @@ Unit testbenches of the common cells (dv/unit/common), random traffic with backp
 Unit testbenches
 ================
 
-The hardest units have testbenches of their own; expected values come from the reference model (dv/model) over DPI-C.
+The hardest units have testbenches of their own; expected values come from the reference model
+(dv/model) over DPI-C.
 
 .. list-table::
    :header-rows: 1
@@ -105,8 +107,10 @@ The hardest units have testbenches of their own; expected values come from the r
      - Test
      - Kind
      - Status
-   * - Memory port: 32 reads and 16 writes outstanding, cross-ID reordering, regulators, QoS, reserved write credits, SLVERR/DECERR routing
-     - outstanding count at each limit; reordering depth; regulator empty and full; error on each client
+   * - Memory port: 32 reads and 16 writes outstanding, cross-ID reordering, regulators, QoS,
+       reserved write credits, SLVERR/DECERR routing
+     - outstanding count at each limit; reordering depth; regulator empty and full; error on each
+       client
      - ``unit_mem_port``
      - sv
      - planned
@@ -139,7 +143,9 @@ The hardest units have testbenches of their own; expected values come from the r
 Top-level function
 ==================
 
-Each test runs fv_venc (through a wrapper) in the layered environment: AXI memory model, APB agent, frame producer, end-to-end scoreboard against the reference model; ffmpeg decodes every stream and its output must equal the reconstruction read back from memory.
+Each test runs fv_venc (through a wrapper) in the layered environment: AXI memory model, APB agent,
+frame producer, end-to-end scoreboard against the reference model; ffmpeg decodes every stream and
+its output must equal the reconstruction read back from memory.
 
 .. list-table::
    :header-rows: 1
@@ -172,7 +178,8 @@ Each test runs fv_venc (through a wrapper) in the layered environment: AXI memor
      - planned
    * - One-row, one-group and whole-frame slices
      - slice heights; mb_qp_delta on the first MB of later rows; skip-run merge across rows
-     - ``fv_venc_slice_row_multicam``, ``fv_venc_slice_group_multicam``, ``fv_venc_slice_frame_multicam``
+     - ``fv_venc_slice_row_multicam``, ``fv_venc_slice_group_multicam``,
+       ``fv_venc_slice_frame_multicam``
      - sv
      - planned
    * - Panning content; predictor outside the belt and outside the frame (race)
@@ -239,7 +246,8 @@ Each test runs fv_venc (through a wrapper) in the layered environment: AXI memor
 Registers, interrupts, software
 ===============================
 
-Register tests use the generated rtl/include/fv_regs.vh and sw/fv_venc_regs.h only for names; expected values come from sw/regs/fv_venc_regs.csv.
+Register tests use the generated rtl/include/fv_regs.vh and sw/fv_venc_regs.h only for names;
+expected values come from sw/regs/fv_venc_regs.csv.
 
 .. list-table::
    :header-rows: 1
@@ -250,8 +258,10 @@ Register tests use the generated rtl/include/fv_regs.vh and sw/fv_venc_regs.h on
      - Test
      - Kind
      - Status
-   * - Register map: reset values, access types, reserved bits, PSLVERR cases, PSTRB merge, wait states
-     - every register read after reset; each PSLVERR rule; partial strobes on multi-byte fields; wait states within 8 PCLK
+   * - Register map: reset values, access types, reserved bits, PSLVERR cases, PSTRB merge, wait
+       states
+     - every register read after reset; each PSLVERR rule; partial strobes on multi-byte fields;
+       wait states within 8 PCLK
      - ``fv_venc_regs_multicam``, ``fv_venc_regs_sensor``
      - sv
      - planned
@@ -284,7 +294,8 @@ Register tests use the generated rtl/include/fv_regs.vh and sw/fv_venc_regs.h on
 Throughput and latency (make perf, multi-camera, 1280x720)
 ==========================================================
 
-Measured in core cycles by the environment; each test fails when its target (the requirements' figure) is missed.
+Measured in core cycles by the environment; each test fails when its target (the requirements'
+figure) is missed.
 
 .. list-table::
    :header-rows: 1
@@ -305,12 +316,14 @@ Measured in core cycles by the environment; each test fails when its target (the
      - ``perf_ref_bytes``
      - sv
      - planned
-   * - Real-time frame start within the current one-row slice plus 1,500 cycles of its doorbell, four best-effort channels loaded, 100-cycle read latency
+   * - Real-time frame start within the current one-row slice plus 1,500 cycles of its doorbell,
+       four best-effort channels loaded, 100-cycle read latency
      - doorbell to first MB dispatch; first MB's coarse-search entry reported
      - ``perf_frame_start_latency``
      - sv
      - planned
-   * - Slice NAL unit in memory with its interrupt within 2,500 cycles of its last MB entering coarse search
+   * - Slice NAL unit in memory with its interrupt within 2,500 cycles of its last MB entering
+       coarse search
      - per slice, worst case
      - ``perf_slice_done_latency``
      - sv
@@ -335,12 +348,14 @@ Run once every unit runs at the top level.
      - Test
      - Kind
      - Status
-   * - Coverage: 90% of RTL lines and branches, exclusions with reasons; covergroups on MB types, partitions, intra modes, clamped centers, QP, switch points
+   * - Coverage: 90% of RTL lines and branches, exclusions with reasons; covergroups on MB types,
+       partitions, intra modes, clamped centers, QP, switch points
      - make coverage
      - ``coverage``
      - make
      - planned
-   * - Formal: arbiters, FIFOs, credit counters proven by SymbiYosys, the same properties run as SVA in Verilator
+   * - Formal: arbiters, FIFOs, credit counters proven by SymbiYosys, the same properties run as SVA
+       in Verilator
      - make formal
      - ``formal``
      - make
@@ -350,7 +365,8 @@ Run once every unit runs at the top level.
      - ``mutants``
      - make
      - planned
-   * - Layout of the smallest configuration: routed, no DRC, no negative slack at both corners; gate-level reset check in Icarus
+   * - Layout of the smallest configuration: routed, no DRC, no negative slack at both corners;
+       gate-level reset check in Icarus
      - make pnr
      - ``pnr``
      - make

@@ -64,7 +64,9 @@ int fv_venc_init(fv_venc_dev *dev, const fv_venc_ops *ops, void *ctx) {
 int fv_venc_soft_reset(fv_venc_dev *dev, uint32_t max_polls) {
   uint32_t n;
   uint32_t i;
-  int rc = wr(dev, FV_CTRL_OFS, FV_CTRL_SOFT_RST_MASK);
+  /* CTRL is written whole: keep the fractional-search enable as it is. */
+  int rc = wr(dev, FV_CTRL_OFS,
+              FV_CTRL_SOFT_RST_MASK | (rd(dev, FV_CTRL_OFS) & FV_CTRL_FME_EN_MASK));
   if (rc != FV_OK) {
     return rc;
   }
@@ -89,13 +91,14 @@ int fv_venc_start(fv_venc_dev *dev, uint32_t prescale_div, int irq_en) {
   if (rc != FV_OK) {
     return rc;
   }
-  return wr(dev, FV_CTRL_OFS, FV_CTRL_EN_MASK | (irq_en ? FV_CTRL_IRQ_EN_MASK : 0u));
+  return wr(dev, FV_CTRL_OFS, FV_CTRL_EN_MASK | (irq_en ? FV_CTRL_IRQ_EN_MASK : 0u) |
+                                  (rd(dev, FV_CTRL_OFS) & FV_CTRL_FME_EN_MASK));
 }
 
 static int aligned(uint64_t a, uint64_t align) { return (a & (align - 1u)) == 0; }
 
 static int cfg_valid(const fv_venc_ch_cfg *c) {
-  if (!aligned(c->desc_base, 64) || !aligned(c->stg_base, 256) || !aligned(c->save_base, 256) ||
+  if (!aligned(c->desc_base, 128) || !aligned(c->stg_base, 256) || !aligned(c->save_base, 256) ||
       !aligned(c->bs_base, 256)) {
     return 0;
   }
@@ -110,7 +113,7 @@ static int cfg_valid(const fv_venc_ch_cfg *c) {
       (c->stg_slot_bytes & ~FV_CH_STG_SLOT_SIZE_BYTES_MASK) != 0) {
     return 0;
   }
-  if (c->stg_slots < 4 || c->stg_slots > 255) {
+  if (c->stg_slots < 4 || c->stg_slots > 16) {
     return 0;
   }
   if (c->bs_bytes == 0 || !aligned(c->bs_bytes, 256) ||

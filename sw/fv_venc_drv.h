@@ -43,13 +43,13 @@ typedef struct fv_venc_ops {
 
 /* Channel setup. Addresses are encoder (AXI) addresses; the CPU pointers view the same memory. */
 typedef struct fv_venc_ch_cfg {
-  uint64_t desc_base;       /* 64-byte aligned */
+  uint64_t desc_base;       /* 128-byte aligned */
   uint32_t desc_entries;    /* 2..65535 */
   uint32_t desc_bytes;      /* descriptor size (doc/formats.rst) */
   void *desc_cpu;           /* CPU view of the descriptor ring */
   uint64_t stg_base;        /* 256-byte aligned */
   uint32_t stg_slot_bytes;  /* multiple of 256, not zero */
-  uint32_t stg_slots;       /* 4..255 */
+  uint32_t stg_slots;       /* 4..16 */
   uint64_t save_base;       /* 256-byte aligned */
   uint64_t bs_base;         /* 256-byte aligned */
   uint32_t bs_bytes;        /* multiple of 256, not zero */

@@ -168,14 +168,17 @@
 
 /* CTRL: Global control. */
 #define FV_CTRL_OFS                           0x020u
-#define FV_CTRL_RESET                         0x00000000u
-#define FV_CTRL_WMASK                         0x00000103u
+#define FV_CTRL_RESET                         0x00000004u
+#define FV_CTRL_WMASK                         0x00000107u
 #define FV_CTRL_EN_SHIFT                      0u
 #define FV_CTRL_EN_WIDTH                      1u
 #define FV_CTRL_EN_MASK                       0x00000001u
 #define FV_CTRL_IRQ_EN_SHIFT                  1u
 #define FV_CTRL_IRQ_EN_WIDTH                  1u
 #define FV_CTRL_IRQ_EN_MASK                   0x00000002u
+#define FV_CTRL_FME_EN_SHIFT                  2u
+#define FV_CTRL_FME_EN_WIDTH                  1u
+#define FV_CTRL_FME_EN_MASK                   0x00000004u
 #define FV_CTRL_SOFT_RST_SHIFT                8u
 #define FV_CTRL_SOFT_RST_WIDTH                1u
 #define FV_CTRL_SOFT_RST_MASK                 0x00000100u
@@ -295,15 +298,15 @@
 #define FV_CH_QOS_AXQOS_WIDTH                 4u
 #define FV_CH_QOS_AXQOS_MASK                  0x0000000Fu
 
-/* CH_DESC_BASE_LO: Descriptor ring base, address bits 31:0 (64-byte aligned). Offset inside a
- * channel block.
+/* CH_DESC_BASE_LO: Descriptor ring base, address bits 31:0 (128-byte aligned, the descriptor
+ * size). Offset inside a channel block.
  */
 #define FV_CH_DESC_BASE_LO_OFS                0x020u
 #define FV_CH_DESC_BASE_LO_RESET              0x00000000u
-#define FV_CH_DESC_BASE_LO_WMASK              0xFFFFFFC0u
-#define FV_CH_DESC_BASE_LO_ADDR_SHIFT         6u
-#define FV_CH_DESC_BASE_LO_ADDR_WIDTH         26u
-#define FV_CH_DESC_BASE_LO_ADDR_MASK          0xFFFFFFC0u
+#define FV_CH_DESC_BASE_LO_WMASK              0xFFFFFF80u
+#define FV_CH_DESC_BASE_LO_ADDR_SHIFT         7u
+#define FV_CH_DESC_BASE_LO_ADDR_WIDTH         25u
+#define FV_CH_DESC_BASE_LO_ADDR_MASK          0xFFFFFF80u
 
 /* CH_DESC_BASE_HI: Descriptor ring base, address bits 39:32. Offset inside a channel block. */
 #define FV_CH_DESC_BASE_HI_OFS                0x024u
@@ -360,18 +363,18 @@
 /* CH_STG_SLOT_SIZE: Row staging slot size. Offset inside a channel block. */
 #define FV_CH_STG_SLOT_SIZE_OFS               0x03Cu
 #define FV_CH_STG_SLOT_SIZE_RESET             0x00000000u
-#define FV_CH_STG_SLOT_SIZE_WMASK             0x00FFFF00u
+#define FV_CH_STG_SLOT_SIZE_WMASK             0x000FFF00u
 #define FV_CH_STG_SLOT_SIZE_BYTES_SHIFT       8u
-#define FV_CH_STG_SLOT_SIZE_BYTES_WIDTH       16u
-#define FV_CH_STG_SLOT_SIZE_BYTES_MASK        0x00FFFF00u
+#define FV_CH_STG_SLOT_SIZE_BYTES_WIDTH       12u
+#define FV_CH_STG_SLOT_SIZE_BYTES_MASK        0x000FFF00u
 
 /* CH_STG_SLOT_CNT: Row staging slot count. Offset inside a channel block. */
 #define FV_CH_STG_SLOT_CNT_OFS                0x040u
 #define FV_CH_STG_SLOT_CNT_RESET              0x00000000u
-#define FV_CH_STG_SLOT_CNT_WMASK              0x000000FFu
+#define FV_CH_STG_SLOT_CNT_WMASK              0x0000001Fu
 #define FV_CH_STG_SLOT_CNT_COUNT_SHIFT        0u
-#define FV_CH_STG_SLOT_CNT_COUNT_WIDTH        8u
-#define FV_CH_STG_SLOT_CNT_COUNT_MASK         0x000000FFu
+#define FV_CH_STG_SLOT_CNT_COUNT_WIDTH        5u
+#define FV_CH_STG_SLOT_CNT_COUNT_MASK         0x0000001Fu
 
 /* CH_SAVE_BASE_LO: Context save area base, address bits 31:0 (256-byte aligned). Offset inside
  * a channel block.

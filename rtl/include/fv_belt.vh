@@ -4,6 +4,10 @@
 // MB's lease in tile columns on each side of its own column; FT = 2K+1 columns per lease.
 // FV_BELT_CFG_OK is checked at elaboration by the belt modules.
 
+// Every module that includes this file uses only part of it: unused-localparam warnings
+// are waived for the file's extent (lint_on restores them for the including module).
+/* verilator lint_off UNUSEDPARAM */
+
 // ---- Units -----------------------------------------------------------------------------
 localparam integer FV_BELT_TILE         = 16;  // tile edge in pixels (fill unit 16x16)
 localparam integer FV_BELT_PART         = 4;   // partition edge in pixels (4x4, one word)
@@ -64,6 +68,9 @@ localparam integer FV_BELT_AVG_CNT_W    = 16;  // MBs counted
 
 // ---- Full-resolution store: banks and words --------------------------------------------
 localparam integer FV_BELT_BANKS        = CFG_RFC_BANKS;
+// Bank of partition (px, py), D = FV_BELT_BANK_DIM: (px mod D) + D * (py mod D); multi-camera
+// (16 banks, D = 4) (px & 3) + 4 (py & 3), sensor-node (4 banks, D = 2) (px & 1) + 2 (py & 1).
+// Any D x D group of consecutive partitions reads one word from every bank (doc/belt.rst).
 localparam integer FV_BELT_BANK_DIM     = (CFG_RFC_BANKS == 16) ? 4 : 2; // banks per axis
 localparam integer FV_BELT_PPB          = FV_BELT_PARTS_TILE / CFG_RFC_BANKS; // words per
                                                                               // tile per bank
@@ -87,6 +94,9 @@ localparam integer FV_SUB_PIX_W         = 6;
 localparam integer FV_SUB_WORD_COLS     = 4;   // subsampled pixels per word, horizontally
 localparam integer FV_SUB_WORD_ROWS     = 2;   // subsampled rows per word
 localparam integer FV_SUB_WORD_W        = FV_SUB_PIX_W * FV_SUB_WORD_COLS * FV_SUB_WORD_ROWS;
+// Subsampled bank and column set of a word: z = ring position of its tile column mod
+// (FV_SUB_BANKS * FV_SUB_COLSETS); bank z mod FV_SUB_BANKS, column set z / FV_SUB_BANKS
+// (doc/belt.rst). P and B (both lists, L1 at FV_SUB_B_L1_BASE) use the same banks.
 localparam integer FV_SUB_BANKS         = CFG_IME_CAND;
 localparam integer FV_SUB_BANK_LOG2     = (CFG_IME_CAND == 16) ? 4 :
                                           (CFG_IME_CAND == 8) ? 3 :
@@ -133,3 +143,5 @@ localparam integer FV_BELT_CFG_OK = (
     (FV_SUB_BANK_DEPTH <= (1 << FV_SUB_BANK_AW)) &&
     (FV_BELT_TC_MAX <= (1 << FV_BELT_SLOT_W)) &&
     (FV_BELT_TC_MAX <= (1 << FV_SUB_POS_W))) ? 1 : 0;
+
+/* verilator lint_on UNUSEDPARAM */

@@ -1,6 +1,10 @@
 // Fulmar-VENC configuration constants: sensor-node.
 // Included inside the fv_venc_sensor wrapper; fv_cfg_multicam.vh defines the same
 // names for the multi-camera configuration. Derived values sit in fv_cfg_derived.vh.
+
+// A module that includes this file uses only part of it: unused-localparam warnings
+// are waived for the file's extent (lint_on restores them for the including module).
+/* verilator lint_off UNUSEDPARAM */
 localparam integer CFG_NUM_CH           = 2;     // channels (descriptor rings)
 localparam integer CFG_MAX_WIDTH        = 352;   // luma pixels, coded width limit
 localparam integer CFG_MAX_HEIGHT       = 288;   // luma pixels, coded height limit
@@ -24,3 +28,6 @@ localparam integer CFG_AXI_ID_W         = 4;
 localparam integer CFG_MAX_RD_OUT       = 4;     // AXI reads outstanding
 localparam integer CFG_MAX_WR_OUT       = 4;     // AXI writes outstanding
 localparam integer CFG_FRAMES_IN_FLIGHT = 4;
+localparam integer CFG_FME_EN           = 1;     // 1: fractional search built (0: bypass only)
+
+/* verilator lint_on UNUSEDPARAM */

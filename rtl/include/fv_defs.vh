@@ -33,7 +33,7 @@ localparam integer FV_NREF = 2;                 // reference slots in the frame 
 localparam integer FV_MB_BITS_W = 12;           // bits of one macroblock_layer (<= 3,200)
 localparam integer FV_MB_BITS_MAX = 3200;       // 128 + RawMbBits, Main profile
 
-// Frame types (frame-parameter table FTYPE)
+// Frame types (frame-parameter table FT); the same codes as the descriptor's CTRL.TYPE
 localparam integer FV_FTYPE_W = 2;
 localparam [FV_FTYPE_W-1:0] FV_FTYPE_I = 2'd0;
 localparam [FV_FTYPE_W-1:0] FV_FTYPE_P = 2'd1;
@@ -139,7 +139,8 @@ localparam integer FV_AVL_B = 1;                // top
 localparam integer FV_AVL_C = 2;                // top-right
 localparam integer FV_AVL_D = 3;                // top-left
 
-// Memory-port clients; the AXI ID of a request is its client number
+// Memory-port clients; the AXI ID of a request is its client number, which STAT0.CLIENT and
+// CH_ERR_INFO.CLIENT report
 localparam integer FV_NUM_CLI = 11;
 localparam integer FV_CLI_W = 4;
 localparam [FV_CLI_W-1:0] FV_CLI_DESC = 4'd0;   // sch: descriptor read, status write
@@ -161,7 +162,8 @@ localparam [FV_MRSP_W-1:0] FV_MRSP_DROP = 2'd1; // aborted frame, completed with
 localparam [FV_MRSP_W-1:0] FV_MRSP_SLVERR = 2'd2;
 localparam [FV_MRSP_W-1:0] FV_MRSP_DECERR = 2'd3;
 
-// Frame status codes (descriptor STAT0.CODE, doc/formats.rst)
+// Frame status codes (descriptor STAT0.CODE, doc/formats.rst); the same values as the
+// register map's FSTAT codes (fv_regs.vh FV_FSTAT_*, CH_STATUS.LAST_STATUS)
 localparam integer FV_ST_W = 8;
 localparam [FV_ST_W-1:0] FV_ST_OK = 8'd0;
 localparam [FV_ST_W-1:0] FV_ST_BUS_ERR = 8'd1;  // SLVERR or DECERR on a request of the frame
@@ -171,18 +173,18 @@ localparam [FV_ST_W-1:0] FV_ST_BAD_DESC = 8'd4; // descriptor check failed, noth
 localparam [FV_ST_W-1:0] FV_ST_NEED_IDR = 8'd5; // non-IDR frame while an IDR frame is needed
 localparam [FV_ST_W-1:0] FV_ST_SKIPPED_LATE = 8'd6; // skipped by the deadline policy
 
-// Slice height codes
+// Slice height codes (descriptor CTRL.SLICE_H 0..2; code 3 there selects CH_STREAM.SLICE_H)
 localparam integer FV_SLH_W = 2;
 localparam [FV_SLH_W-1:0] FV_SLH_ROW = 2'd0;    // one MB row
 localparam [FV_SLH_W-1:0] FV_SLH_GROUP = 2'd1;  // one group (four MB rows)
 localparam [FV_SLH_W-1:0] FV_SLH_FRAME = 2'd2;  // whole frame (real-time channels only)
 
-// Channel classes
+// Channel classes; the same codes as CH_CLASS.CLASS (fv_regs.vh FV_CLASS_*)
 localparam integer FV_CLS_W = 1;
-localparam [FV_CLS_W-1:0] FV_CLS_RT = 1'b0;     // real-time: earliest deadline first
-localparam [FV_CLS_W-1:0] FV_CLS_BE = 1'b1;     // best-effort: weighted round-robin
+localparam [FV_CLS_W-1:0] FV_CLS_BE = 1'b0;     // best-effort: weighted round-robin
+localparam [FV_CLS_W-1:0] FV_CLS_RT = 1'b1;     // real-time: earliest deadline first
 
-// Rate-control modes
+// Rate-control modes (CH_RC_MODE.MODE; 3 is refused by the register with PSLVERR)
 localparam integer FV_RCM_W = 2;
 localparam [FV_RCM_W-1:0] FV_RCM_FIXED = 2'd0;
 localparam [FV_RCM_W-1:0] FV_RCM_CBR = 2'd1;

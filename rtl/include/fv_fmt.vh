@@ -3,6 +3,10 @@
 // *_W give a field inside the 32-bit word at that offset; *_BIT a single-bit field.
 // Addresses held in descriptor words are address bits 39:8 (256-byte aligned).
 
+// Every module that includes this file uses only part of it: unused-localparam warnings
+// are waived for the file's extent (lint_on restores them for the including module).
+/* verilator lint_off UNUSEDPARAM */
+
 // ---- Frame descriptor (128 bytes, ring entry) ------------------------------------------
 localparam integer FV_DSC_BYTES         = 128;
 localparam integer FV_DSC_LOG2          = 7;
@@ -123,14 +127,18 @@ localparam integer FV_COL_L0_BIT        = 28;   // refIdxL0 = 0 (0: refIdxCol = 
 localparam integer FV_COL_INTRA_BIT     = 29;
 
 // ---- Row staging slot ------------------------------------------------------------------
-localparam integer FV_STG_HDR_BYTES     = 32;   // header; the body follows at offset 32
-localparam integer FV_STG_BODY_OFS      = 32;
+localparam integer FV_STG_HDR_BYTES     = 32;   // header at offset 0
+localparam integer FV_STG_PCM_OFS       = 32;   // I_PCM point table, 4-byte entries
+localparam integer FV_STG_PCM_ENT_BYTES = 4;    // entry: body bit offset of a byte-align point
+localparam integer FV_STG_PCM_ENT_ALIGN = 4;    // table capacity: W_mb rounded up to 4 entries;
+                                                // body at 32 + 16 * ceil(W_mb / 4)
 localparam integer FV_STG_BITS_OFS      = 'h00; // body length in bits
 localparam integer FV_STG_SKIP_OFS      = 'h04; // LEAD_SKIP [15:0], TRAIL_SKIP [31:16]
 localparam integer FV_STG_MBS_OFS       = 'h08; // MB_COUNT [15:0], ROW [23:16], TAG [25:24]
 localparam integer FV_STG_QPD_OFS       = 'h0C; // QPD_POS: bit offset of mb_qp_delta
 localparam integer FV_STG_INFO_OFS      = 'h10;
 localparam integer FV_STG_SEQ_OFS       = 'h14; // SEQ [15:0]: channel row sequence number
+localparam integer FV_STG_PCMN_OFS      = 'h18; // PCM_COUNT [15:0]: entries in the PCM table
 localparam integer FV_STG_ROW_LSB       = 16;
 localparam integer FV_STG_ROW_W         = 8;
 localparam integer FV_STG_TAG_LSB       = 24;
@@ -198,6 +206,7 @@ localparam integer FV_CTX_MB_M1_W       = 8;
 localparam integer FV_CTX_SLICE_IDX_LSB = 66;
 localparam integer FV_CTX_SLICE_IDX_W   = 16;
 localparam integer FV_CTX_SEQ_OK_BIT    = 82;
+localparam integer FV_CTX_FME_ON_BIT    = 83;   // FME_ON sampled at the frame's first MB
 localparam integer FV_CTX_T_START_LSB   = 96;
 localparam integer FV_CTX_T_START_W     = 32;
 // Word 1: belt position and staging
@@ -211,18 +220,16 @@ localparam integer FV_CTX_STG_USED_LSB  = 152;
 localparam integer FV_CTX_STG_USED_W    = 9;
 localparam integer FV_CTX_STG_SEQ_LSB   = 161;
 localparam integer FV_CTX_STG_SEQ_W     = 16;
-// Word 2: rate state
-localparam integer FV_CTX_RC_BUF_LSB    = 256;  // virtual buffer fullness, signed bits
-localparam integer FV_CTX_RC_FBITS_LSB  = 288;  // bits of the frame so far
-localparam integer FV_CTX_RC_PBITS_LSB  = 320;  // bits of the previous frame
-localparam integer FV_CTX_RC_32_W       = 32;
-localparam integer FV_CTX_RC_QP_LSB     = 352;  // QP of the last row dispatched
-localparam integer FV_CTX_RC_FQP_LSB    = 358;  // QP of the frame's first row
+// Word 2: rate state (doc/algorithms-coding.rst, rate control); SIZE_Q is held by rc
+localparam integer FV_CTX_RC_VBUF_LSB   = 256;  // VBUF: buffer deviation, signed, 1/16 bit
+localparam integer FV_CTX_RC_VBUF_W     = 36;
+localparam integer FV_CTX_RC_NDONE_LSB  = 292;  // N_DONE: MBs counted since the last reset
+localparam integer FV_CTX_RC_NDISP_LSB  = 308;  // N_DISP: index of the next MB to dispatch
+localparam integer FV_CTX_RC_N_W        = 16;
+localparam integer FV_CTX_RC_QPPREV_LSB = 324;  // QP_PREV: QP of the previous row
+localparam integer FV_CTX_RC_QPSLC_LSB  = 330;  // QP_SLICE: QP of the slice's first row
 localparam integer FV_CTX_RC_QP_W       = 6;
-localparam integer FV_CTX_RC_FCNT_LSB   = 364;  // frames since rate control started
-localparam integer FV_CTX_RC_FCNT_W     = 16;
-localparam integer FV_CTX_RC_AUX_LSB    = 384;  // word 3: rate-control extension
-localparam integer FV_CTX_RC_AUX_W      = 128;
+localparam integer FV_CTX_RC_FIRST_BIT  = 336;  // FIRST: the next row is a frame's first
 // Words 4..6: packer state
 localparam integer FV_CTX_PK_WP_LSB     = 512;
 localparam integer FV_CTX_PK_SSTART_LSB = 540;
@@ -249,5 +256,9 @@ localparam integer FV_CTX_PK_BEATN_LSB  = 681;
 localparam integer FV_CTX_PK_BEATN_W    = 5;
 localparam integer FV_CTX_PK_INSL_BIT   = 686;
 localparam integer FV_CTX_PK_QPDONE_BIT = 687;
+localparam integer FV_CTX_PK_PCMI_LSB   = 688;  // next PCM table entry of the row in progress
+localparam integer FV_CTX_PK_PCMI_W     = 9;
 localparam integer FV_CTX_PK_BEAT_LSB   = 768;  // word 6: partial output beat
 localparam integer FV_CTX_PK_BEAT_W     = 128;
+
+/* verilator lint_on UNUSEDPARAM */

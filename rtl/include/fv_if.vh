@@ -17,7 +17,7 @@ localparam integer FV_STRIDE_W = 16;            // source stride, bytes
 localparam integer FV_STG_SLOT_W = 4;           // staging slot index (16 slots per channel)
 localparam integer FV_STG_SZ_W = 20;            // staging slot size, bytes
 localparam integer FV_ROW_BITS_W = 23;          // bit offset or count within a staging slot
-localparam integer FV_RING_W = 32;              // bitstream ring offset, bytes
+localparam integer FV_RING_W = 28;              // bitstream ring offset, bytes (FV_BS_PTR_W)
 localparam integer FV_PPX_W = FV_PIX_X_W - 2;   // signed partition column (4 px units)
 localparam integer FV_PPY_W = FV_PIX_Y_W - 2;   // signed partition row (4 px units)
 
@@ -254,7 +254,9 @@ localparam integer FV_FTB_RUNR_W = 1;                       // run resumes a pre
 localparam integer FV_FTB_RUNR_LSB = FV_FTB_DBSV_LSB + FV_FTB_DBSV_W;
 localparam integer FV_FTB_RUNY0_W = FV_MBY_W;               // first MB row of the run
 localparam integer FV_FTB_RUNY0_LSB = FV_FTB_RUNR_LSB + FV_FTB_RUNR_W;
-localparam integer FV_FTB_W = FV_FTB_RUNY0_LSB + FV_FTB_RUNY0_W;
+localparam integer FV_FTB_FME_W = 1; // FME_ON: fractional search enabled for the frame
+localparam integer FV_FTB_FME_LSB = FV_FTB_RUNY0_LSB + FV_FTB_RUNY0_W;
+localparam integer FV_FTB_W = FV_FTB_FME_LSB + FV_FTB_FME_W;
 
 // memory-port read or write request (FV_MRQ)
 localparam integer FV_MRQ_ADDR_W = FV_MEM_ADDR_W;           // byte address, beat aligned
@@ -670,11 +672,11 @@ localparam integer FV_ROWR_CARR_W = 1; // 1: the row has a carrier (packer inser
 localparam integer FV_ROWR_CARR_LSB = FV_ROWR_TRAIL_LSB + FV_ROWR_TRAIL_W;
 localparam integer FV_ROWR_QPDP_W = FV_ROW_BITS_W; // body bit offset of the insertion point
 localparam integer FV_ROWR_QPDP_LSB = FV_ROWR_CARR_LSB + FV_ROWR_CARR_W;
-localparam integer FV_ROWR_PCMN_W = FV_MBCNT_W; // byte-align points (I_PCM) recorded in the slot
+localparam integer FV_ROWR_PCMN_W = FV_MBCNT_W; // entries of the slot's I_PCM point table
 localparam integer FV_ROWR_PCMN_LSB = FV_ROWR_QPDP_LSB + FV_ROWR_QPDP_W;
 localparam integer FV_ROWR_QP_W = FV_QP_W;                  // row QP
 localparam integer FV_ROWR_QP_LSB = FV_ROWR_PCMN_LSB + FV_ROWR_PCMN_W;
-localparam integer FV_ROWR_ENDQP_W = FV_QP_W;               // QP_Y after the row's last MB
+localparam integer FV_ROWR_ENDQP_W = FV_QP_W;               // equal to QP (slot END_QP)
 localparam integer FV_ROWR_ENDQP_LSB = FV_ROWR_QP_LSB + FV_ROWR_QP_W;
 localparam integer FV_ROWR_FLG_W = FV_RWF_N;                // flags, FV_RWF_* bits
 localparam integer FV_ROWR_FLG_LSB = FV_ROWR_ENDQP_LSB + FV_ROWR_ENDQP_W;

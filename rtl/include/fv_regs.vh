@@ -6,6 +6,9 @@
 // access masks. DOM: 0 APB domain, 1 APB shadow copied to the core on write,
 // 2 core domain. LOCK: write refused while the channel is enabled or busy.
 // FULL: a write needs PSTRB all ones.
+// Every including module uses only part of the file: unused-localparam warnings are
+// waived for the file's extent (lint_on restores them for the including module).
+/* verilator lint_off UNUSEDPARAM */
 // PADDR width in bits; the map occupies the lowest 4 KB and every other address is unmapped
 localparam integer FV_APB_ADDR_W = 16;
 // PRDATA and PWDATA width in bits
@@ -164,9 +167,9 @@ localparam [15:0] FV_CTRL_OFS = 16'h20;
 localparam integer FV_CTRL_DOM = 1;
 localparam integer FV_CTRL_LOCK = 0;
 localparam integer FV_CTRL_FULL = 1;
-localparam [31:0] FV_CTRL_RST = 32'h0;
+localparam [31:0] FV_CTRL_RST = 32'h4;
 localparam [31:0] FV_CTRL_ROMASK = 32'h0;
-localparam [31:0] FV_CTRL_RWMASK = 32'h3;
+localparam [31:0] FV_CTRL_RWMASK = 32'h7;
 localparam [31:0] FV_CTRL_W1CMASK = 32'h0;
 localparam [31:0] FV_CTRL_W1SMASK = 32'h100;
 localparam [31:0] FV_CTRL_WOMASK = 32'h0;
@@ -174,6 +177,8 @@ localparam integer FV_CTRL_EN_LSB = 0;
 localparam integer FV_CTRL_EN_W = 1;
 localparam integer FV_CTRL_IRQ_EN_LSB = 1;
 localparam integer FV_CTRL_IRQ_EN_W = 1;
+localparam integer FV_CTRL_FME_EN_LSB = 2;
+localparam integer FV_CTRL_FME_EN_W = 1;
 localparam integer FV_CTRL_SOFT_RST_LSB = 8;
 localparam integer FV_CTRL_SOFT_RST_W = 1;
 // GSTATUS
@@ -344,12 +349,12 @@ localparam integer FV_CH_DESC_BASE_LO_LOCK = 1;
 localparam integer FV_CH_DESC_BASE_LO_FULL = 0;
 localparam [31:0] FV_CH_DESC_BASE_LO_RST = 32'h0;
 localparam [31:0] FV_CH_DESC_BASE_LO_ROMASK = 32'h0;
-localparam [31:0] FV_CH_DESC_BASE_LO_RWMASK = 32'hFFFFFFC0;
+localparam [31:0] FV_CH_DESC_BASE_LO_RWMASK = 32'hFFFFFF80;
 localparam [31:0] FV_CH_DESC_BASE_LO_W1CMASK = 32'h0;
 localparam [31:0] FV_CH_DESC_BASE_LO_W1SMASK = 32'h0;
 localparam [31:0] FV_CH_DESC_BASE_LO_WOMASK = 32'h0;
-localparam integer FV_CH_DESC_BASE_LO_ADDR_LSB = 6;
-localparam integer FV_CH_DESC_BASE_LO_ADDR_W = 26;
+localparam integer FV_CH_DESC_BASE_LO_ADDR_LSB = 7;
+localparam integer FV_CH_DESC_BASE_LO_ADDR_W = 25;
 // CH_DESC_BASE_HI
 localparam [15:0] FV_CH_DESC_BASE_HI_OFS = 16'h24;
 localparam integer FV_CH_DESC_BASE_HI_DOM = 1;
@@ -435,12 +440,12 @@ localparam integer FV_CH_STG_SLOT_SIZE_LOCK = 1;
 localparam integer FV_CH_STG_SLOT_SIZE_FULL = 0;
 localparam [31:0] FV_CH_STG_SLOT_SIZE_RST = 32'h0;
 localparam [31:0] FV_CH_STG_SLOT_SIZE_ROMASK = 32'h0;
-localparam [31:0] FV_CH_STG_SLOT_SIZE_RWMASK = 32'hFFFF00;
+localparam [31:0] FV_CH_STG_SLOT_SIZE_RWMASK = 32'hFFF00;
 localparam [31:0] FV_CH_STG_SLOT_SIZE_W1CMASK = 32'h0;
 localparam [31:0] FV_CH_STG_SLOT_SIZE_W1SMASK = 32'h0;
 localparam [31:0] FV_CH_STG_SLOT_SIZE_WOMASK = 32'h0;
 localparam integer FV_CH_STG_SLOT_SIZE_BYTES_LSB = 8;
-localparam integer FV_CH_STG_SLOT_SIZE_BYTES_W = 16;
+localparam integer FV_CH_STG_SLOT_SIZE_BYTES_W = 12;
 // CH_STG_SLOT_CNT
 localparam [15:0] FV_CH_STG_SLOT_CNT_OFS = 16'h40;
 localparam integer FV_CH_STG_SLOT_CNT_DOM = 1;
@@ -448,12 +453,12 @@ localparam integer FV_CH_STG_SLOT_CNT_LOCK = 1;
 localparam integer FV_CH_STG_SLOT_CNT_FULL = 0;
 localparam [31:0] FV_CH_STG_SLOT_CNT_RST = 32'h0;
 localparam [31:0] FV_CH_STG_SLOT_CNT_ROMASK = 32'h0;
-localparam [31:0] FV_CH_STG_SLOT_CNT_RWMASK = 32'hFF;
+localparam [31:0] FV_CH_STG_SLOT_CNT_RWMASK = 32'h1F;
 localparam [31:0] FV_CH_STG_SLOT_CNT_W1CMASK = 32'h0;
 localparam [31:0] FV_CH_STG_SLOT_CNT_W1SMASK = 32'h0;
 localparam [31:0] FV_CH_STG_SLOT_CNT_WOMASK = 32'h0;
 localparam integer FV_CH_STG_SLOT_CNT_COUNT_LSB = 0;
-localparam integer FV_CH_STG_SLOT_CNT_COUNT_W = 8;
+localparam integer FV_CH_STG_SLOT_CNT_COUNT_W = 5;
 // CH_SAVE_BASE_LO
 localparam [15:0] FV_CH_SAVE_BASE_LO_OFS = 16'h44;
 localparam integer FV_CH_SAVE_BASE_LO_DOM = 1;
@@ -845,3 +850,4 @@ localparam integer FV_CH_INT_SET_RING_STALL_LSB = 4;
 localparam integer FV_CH_INT_SET_RING_STALL_W = 1;
 localparam integer FV_CH_INT_SET_DESC_EMPTY_LSB = 5;
 localparam integer FV_CH_INT_SET_DESC_EMPTY_W = 1;
+/* verilator lint_on UNUSEDPARAM */

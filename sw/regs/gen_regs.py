@@ -222,6 +222,9 @@ def gen_v(consts, enums, regs):
     o.append("// access masks. DOM: 0 APB domain, 1 APB shadow copied to the core on write,")
     o.append("// 2 core domain. LOCK: write refused while the channel is enabled or busy.")
     o.append("// FULL: a write needs PSTRB all ones.")
+    o.append("// Every including module uses only part of the file: unused-localparam warnings are")
+    o.append("// waived for the file's extent (lint_on restores them for the including module).")
+    o.append("/* verilator lint_off UNUSEDPARAM */")
     for k, v, d in consts:
         o += ["// " + x for x in textwrap.wrap(d, 96)]
         if v > 0xFFFF:
@@ -253,6 +256,7 @@ def gen_v(consts, enums, regs):
             if f["range"]:
                 o.append("localparam integer %s_MIN = %d;" % (q, f["range"][0]))
                 o.append("localparam integer %s_MAX = %d;" % (q, f["range"][1]))
+    o.append("/* verilator lint_on UNUSEDPARAM */")
     o.append("")
     return "\n".join(o)
 
@@ -260,9 +264,10 @@ def gen_v(consts, enums, regs):
 def rst_table(header, rows, widths):
     o = [".. list-table::", "   :header-rows: 1", "   :widths: " + " ".join(map(str, widths)), ""]
     for row in [header] + rows:
-        o.append("   * - " + (row[0] or " "))
-        for cell in row[1:]:
-            o.append("     - " + (cell or " "))
+        for i, cell in enumerate(row):
+            lines = textwrap.wrap(cell or " ", 100 - 7) or [" "]
+            o.append(("   * - " if i == 0 else "     - ") + lines[0])
+            o += ["       " + x for x in lines[1:]]
     return o + [""]
 
 

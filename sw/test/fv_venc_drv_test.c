@@ -275,7 +275,8 @@ static const hfld_t hflds[] = {
     F(CFG1, MAX_HEIGHT), F(CFG1, GROUP_SKEW), F(CFG1, P_SR_X), F(CFG1, P_SR_Y), F(CFG2, B_SR_X),
     F(CFG2, B_SR_Y), F(CFG2, IME_CAND), F(CFG2, RFC_BANKS), F(CFG3, AXI_DATA_W),
     F(CFG3, AXI_ADDR_W), F(CFG3, MAX_RD_OUT), F(CFG3, MAX_WR_OUT), F(CFG4, BELT_KB), F(CTRL, EN),
-    F(CTRL, IRQ_EN), F(CTRL, SOFT_RST), F(GSTATUS, IDLE), F(TIMER, TICK), F(TIMER_PRESCALE, DIV),
+    F(CTRL, IRQ_EN), F(CTRL, FME_EN), F(CTRL, SOFT_RST), F(GSTATUS, IDLE), F(TIMER, TICK),
+    F(TIMER_PRESCALE, DIV),
     F(IRQ_SUMMARY, PEND), F(IRQ_SUMMARY, RAW), F(CH_CTRL, EN), F(CH_STATUS, BUSY),
     F(CH_STATUS, NEED_IDR), F(CH_STATUS, RING_STALL), F(CH_STATUS, DESC_EMPTY),
     F(CH_STATUS, PREEMPTED), F(CH_STATUS, LAST_STATUS), F(CH_STATUS, LAST_DESC),
@@ -460,6 +461,7 @@ static int field_in_range(const reg_t *r, uint32_t v) {
 
 static int setup_valid(uint32_t ch) {
   return *mreg("CH_DESC_SIZE", ch) >= 2 && *mreg("CH_STG_SLOT_CNT", ch) >= 4 &&
+         *mreg("CH_STG_SLOT_CNT", ch) <= 16 &&
          *mreg("CH_STG_SLOT_SIZE", ch) != 0 && *mreg("CH_BS_SIZE", ch) != 0;
 }
 
@@ -513,7 +515,7 @@ static const fv_venc_ops model_ops = {model_read, model_write, NULL};
 /* ------------------------------------------------------------------------------------------
  * Driver tests
  * ---------------------------------------------------------------------------------------- */
-#define DESC_BYTES 64u
+#define DESC_BYTES 128u
 #define DESC_ENTRIES 4u
 #define BS_BYTES 256u
 
@@ -523,7 +525,7 @@ static uint8_t bs_ring[BS_BYTES];
 static fv_venc_ch_cfg base_cfg(void) {
   fv_venc_ch_cfg c;
   memset(&c, 0, sizeof c);
-  c.desc_base = 0x12345678C0ull;
+  c.desc_base = 0x1234567880ull;
   c.desc_entries = DESC_ENTRIES;
   c.desc_bytes = DESC_BYTES;
   c.desc_cpu = desc_ring;
@@ -604,7 +606,9 @@ static void test_init(fv_venc_dev *d) {
   CHECK(fv_venc_soft_reset(d, 10) == FV_OK, "soft reset did not finish");
   CHECK(fv_venc_start(d, 99, 1) == FV_OK, "start failed");
   CHECK(*mreg("TIMER_PRESCALE", 0) == 99, "prescaler %u", *mreg("TIMER_PRESCALE", 0));
-  CHECK(*mreg("CTRL", 0) == 3u, "CTRL 0x%X", *mreg("CTRL", 0));
+  /* EN and IRQ_EN set; FME_EN keeps its reset value 1. */
+  CHECK(*mreg("CTRL", 0) == (FV_CTRL_EN_MASK | FV_CTRL_IRQ_EN_MASK | FV_CTRL_FME_EN_MASK),
+        "CTRL 0x%X", *mreg("CTRL", 0));
 }
 
 static void test_setup(fv_venc_dev *d) {
@@ -614,6 +618,12 @@ static void test_setup(fv_venc_dev *d) {
   w = m.writes;
   c.bs_base += 0x80;
   CHECK(fv_venc_ch_setup(d, 3, &c) == FV_ERR_ARG, "misaligned ring accepted");
+  c = base_cfg();
+  c.desc_base += 0x40;
+  CHECK(fv_venc_ch_setup(d, 3, &c) == FV_ERR_ARG, "descriptor ring not 128-byte aligned");
+  c = base_cfg();
+  c.stg_slots = 17;
+  CHECK(fv_venc_ch_setup(d, 3, &c) == FV_ERR_ARG, "more than 16 staging slots accepted");
   c = base_cfg();
   c.ch_class = FV_CLASS_BE;
   CHECK(fv_venc_ch_setup(d, 3, &c) == FV_ERR_ARG, "best-effort whole-frame slices accepted");
@@ -628,7 +638,7 @@ static void test_setup(fv_venc_dev *d) {
   CHECK(fv_venc_ch_setup(d, 3, &c) == FV_ERR_BUSY, "busy channel set up");
   m.busy_ch = 0;
   CHECK(fv_venc_ch_setup(d, 3, &c) == FV_OK, "setup failed");
-  CHECK(*mreg("CH_DESC_BASE_LO", 3) == 0x345678C0u, "desc base lo 0x%X",
+  CHECK(*mreg("CH_DESC_BASE_LO", 3) == 0x34567880u, "desc base lo 0x%X",
         *mreg("CH_DESC_BASE_LO", 3));
   CHECK(*mreg("CH_DESC_BASE_HI", 3) == 0x12u, "desc base hi");
   CHECK(*mreg("CH_BS_BASE_HI", 3) == 0xABu, "bs base hi");
@@ -679,7 +689,8 @@ static void test_descriptors(fv_venc_dev *d) {
   memset(desc, 0xB0, sizeof desc);
   CHECK(fv_venc_desc_push(d, 3, desc) == FV_OK, "push into slot 0");
   CHECK(*mreg("CH_DESC_HEAD", 3) == 1u, "head after wrap %u", *mreg("CH_DESC_HEAD", 3));
-  CHECK(desc_ring[3 * DESC_BYTES + 63] == 0xB3 && desc_ring[0] == 0xB0, "wrapped contents");
+  CHECK(desc_ring[3 * DESC_BYTES + DESC_BYTES - 1] == 0xB3 && desc_ring[0] == 0xB0,
+        "wrapped contents");
   CHECK(fv_venc_doorbell(d, 3, DESC_ENTRIES) == FV_ERR_ARG, "head beyond the ring accepted");
 }
 
