@@ -885,7 +885,9 @@ Sequence parameter set (clause 7.3.2.1.1)
      - 4
    * - max_num_ref_frames
      - ue(v)
-     - 1
+     - 2: a B frame's list 0 and list 1 hold the past and the future reference frame, so the
+       decoded picture buffer keeps two reference frames; P frames still refer to the most
+       recent one only (num_ref_idx_l0_active_minus1 0)
    * - gaps_in_frame_num_value_allowed_flag
      - u(1)
      - 0
