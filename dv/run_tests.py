@@ -5,11 +5,13 @@ Test list format, one test per line (a line starting with '#' is a comment):
 
     <name> <kind> <config> <top module> <file list> <seed> [plusargs...]
 
-kind sv:  built with Verilator into build/tests/<name>/ and run there with
+kind sv:  built with Verilator and run in build/tests/<name>/ with
           +verilator+rand+reset+2 +verilator+seed+<seed> and the plusargs. When config is not
           'none', the build also reads the configuration's design file list
           rtl/fv_venc_<config>.f (before the test's own file list) and defines
           FV_CFG_<CONFIG> (upper case), so a test's file list names the testbench files only.
+          Tests with the same config, top module and file list share one build (in
+          build/tests/_build/), made once per run; they differ in seed and plusargs.
 kind cmd: the rest of the line after the seed is a shell command, run from the repository root
           with FV_SEED, FV_CONFIG and FV_TEST_DIR in its environment; top module and file list
           are '-'.
@@ -32,6 +34,7 @@ import re
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -140,8 +143,32 @@ def judge(test, log_path, code):
     return None
 
 
+BUILD_LOCKS = {}
+BUILD_RESULTS = {}
+BUILD_GUARD = threading.Lock()
+
+
+def build_dir(test):
+    """The shared build folder of the tests with this config, top module and file list."""
+    key = f"{test.top}.{test.config}.{test.filelist.replace('/', '_')}"
+    return os.path.join(BUILD_ROOT, "_build", key)
+
+
+def build_shared(test, build_timeout):
+    """Build once per (config, top, file list); later tests reuse the result."""
+    key = (test.config, test.top, test.filelist)
+    with BUILD_GUARD:
+        lock = BUILD_LOCKS.setdefault(key, threading.Lock())
+    with lock:
+        if key not in BUILD_RESULTS:
+            BUILD_RESULTS[key] = build_sv(test, build_timeout)
+    return BUILD_RESULTS[key]
+
+
 def build_sv(test, build_timeout):
     """Build an sv test; return None on success, else the reason."""
+    bdir = build_dir(test)
+    os.makedirs(bdir, exist_ok=True)
     cmd = list(VERILATOR_BUILD)
     if test.config != "none":
         cfg_list = os.path.join("rtl", f"fv_venc_{test.config}.f")
@@ -151,8 +178,8 @@ def build_sv(test, build_timeout):
     if not os.path.exists(os.path.join(ROOT, test.filelist)):
         return f"no file list {test.filelist}"
     cmd += ["-f", test.filelist, "--top-module", test.top,
-            "-Mdir", os.path.join(test.dir, "obj"), "-o", "sim"]
-    code, _ = run_logged(cmd, os.path.join(test.dir, "build.log"), build_timeout)
+            "-Mdir", os.path.join(bdir, "obj"), "-o", "sim"]
+    code, _ = run_logged(cmd, os.path.join(bdir, "build.log"), build_timeout)
     if code is None:
         return f"build timeout after {build_timeout} s"
     if code != 0:
@@ -167,11 +194,11 @@ def run_test(test, build_timeout, run_timeout):
     log_path = os.path.join(test.dir, "run.log")
     env = dict(os.environ, FV_SEED=test.seed, FV_CONFIG=test.config, FV_TEST_DIR=test.dir)
     if test.kind == "sv":
-        reason = build_sv(test, build_timeout)
+        reason = build_shared(test, build_timeout)
         if reason:
-            return test, reason + f" (see {os.path.relpath(test.dir, ROOT)}/build.log)", \
+            return test, reason + f" (see {os.path.relpath(build_dir(test), ROOT)}/build.log)", \
                 time.monotonic() - start
-        cmd = [os.path.join(test.dir, "obj", "sim")] + VERILATOR_RUN + \
+        cmd = [os.path.join(build_dir(test), "obj", "sim")] + VERILATOR_RUN + \
             [f"+verilator+seed+{test.seed}"] + test.args
         code, _ = run_logged(cmd, log_path, run_timeout, env=env)
     else:

@@ -263,8 +263,11 @@ class fv_agents_axi_master #(
           brk_armed = 1'b0;
         end
       end
-      if (!busy && aw_q.size() > 0 && $urandom_range(99) < valid_pct &&
-          (!aw_q[0].aw_after_w || w_started.exists(aw_q[0].t.seq))) begin
+      if (!busy && aw_q.size() > 0 && $urandom_range(
+          99
+        ) < valid_pct && (!aw_q[0].aw_after_w || w_started.exists(
+          aw_q[0].t.seq
+        ))) begin
         cur = aw_q.pop_front();
         w_started.delete(cur.t.seq);
         vif.awid    <= ID_W'(cur.t.id);
