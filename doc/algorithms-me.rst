@@ -615,7 +615,9 @@ the same way and needs no division)::
     CU(ex, ey) = 1 when any of the three is unavailable, else 0
 
 Corner key ``{CU, CS, index}``, lowest wins (an unavailable corner ranks after every available
-one; at least one corner is always available since the window is 7 x 5). ``D1`` is the corner with
+one; at least one corner is always available since the window is 7 x 5). In CS an unavailable
+cost counts as FV_COST_MAX, the value the refinement record carries for it, so two unavailable
+corners are ordered by CS and then by index. ``D1`` is the corner with
 the lowest key; ``D2`` the one with the lower key of the two corners adjacent to D1 on the square
 (the corners that differ from D1 in one sign).
 

@@ -118,8 +118,10 @@ frame_num is 0 at an IDR frame and increases by one (mod 256) after each referen
 pic_order_cnt_lsb is POC[7:0]. ALPHA and BETA are written in the slice header only when
 DBF_IDC is not 1 and are then used by the deblocking filter.
 
-QP_OVR = 1 codes every MB of the frame at QP (slice QP = QP, no per-row change); the
-rate controller counts the frame's bits as in fixed-QP mode (``doc/algorithms-coding.rst``).
+QP_OVR = 1 codes every MB of the frame at QP (slice QP = QP, no per-row change); as in
+fixed-QP mode, the frame's coded sizes do not enter the rate controller's buffer state, while
+its MBs still advance the coding-order index of the K-position rule
+(``doc/algorithms-coding.rst``).
 QP_OVR = 0 leaves QP to the channel's rate control and QP is ignored.
 
 Source picture
