@@ -651,7 +651,9 @@ The carrier rule (doc/algorithms-coding.rst) is applied in tq: tq keeps, per gro
 the row's carrier has been found; the first MB of a later row of a slice (FV_MBF_QPD) is the
 first candidate, and a candidate that becomes I_PCM passes the role to the next MB of the
 row. tq converts a carrier P_Skip to P_L0_16x16, B_Skip to B_Direct_16x16 and any zero-cbp
-carrier to coded_block_pattern 16 before the bit bound.
+carrier to coded_block_pattern 16 before the bit bound. In the MBH copies tq sends on
+(to vlc, dbf and nbr) FV_MBF_QPD is set on the actual carrier only; vlc marks the
+mb_qp_delta insertion point (QPD_POS) for the MB with that bit.
 
 Inside tq, stage 6a (mc) issues the chroma reference reads (client CFETCH) for the MVs of the
 header as soon as the header arrives; doc/tq.rst fixes the internal handoff to 6b.
