@@ -1,0 +1,50 @@
+// fv_sch_regs_bind: binds fv_sch_regs_chk to every instance of fv_sch_regs. The checker sees the
+// block's ports and, by hierarchical reference, the APB slave state, the crossing handshakes and
+// the interrupt status, enable, W1C and set vectors. File lists that read this file also read
+// dv/assert/sched/fv_sch_regs_chk.sv.
+bind fv_sch_regs fv_sch_regs_chk #(
+  .NUM_CH         (NUM_CH),
+  .NCAUSE         (NCAUSE),
+  .RSP_W          (RSP_W),
+  .EV_W           (EV_W),
+  .MAX_WAIT_STATES(FV_MAX_WAIT_STATES)
+) u_fv_sch_regs_chk (
+  .apb_clk         (apb_clk),
+  .apb_rst_n       (apb_rst_n),
+  .PSEL            (PSEL),
+  .PENABLE         (PENABLE),
+  .PWRITE          (PWRITE),
+  .PRDATA          (PRDATA),
+  .PREADY          (PREADY),
+  .PSLVERR         (PSLVERR),
+  .apb_setup       (u_apb.setup),
+  .apb_cross       (u_apb.acc_cross),
+  .apb_waiting     (u_apb.state_q == 2'd3),
+  .req_src_valid   (req_src_valid),
+  .req_src_ready   (req_src_ready),
+  .rsp_dst_valid   (rsp_dst_valid),
+  .rsp_dst_ready   (rsp_dst_ready),
+  .ev_dst_valid    (ev_dst_valid),
+  .int_status      (u_irq.st_flat),
+  .int_enable      (u_irq.en_flat),
+  .int_w1c         (u_irq.w1c_flat),
+  .int_set         (u_irq.set_flat),
+  .irq_en          (st_irq_en),
+  .irq             (irq),
+  .clk             (clk),
+  .rst_n           (rst_n),
+  .req_dst_valid   (req_dst_valid),
+  .req_dst_ready   (req_dst_ready),
+  .rsp_src_valid   (rsp_src_valid),
+  .rsp_src_ready   (rsp_src_ready),
+  .rsp_src_data    (rsp_src_data),
+  .sch_irq_ev_valid(sch_irq_ev_valid),
+  .sch_irq_ev_ready(sch_irq_ev_ready),
+  .ev_src_valid    (ev_src_valid),
+  .ev_src_ready    (ev_src_ready),
+  .ev_src_data     (ev_src_data),
+  .sch_reg_soft_rst(sch_reg_soft_rst),
+  .sch_srst_req    (sch_srst_req),
+  .sch_stat_idle   (sch_stat_idle),
+  .mem_idle        (mem_idle)
+);
