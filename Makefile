@@ -75,18 +75,25 @@ elab:
 
 # ORFS synthesis (work folder build/synth/orfs), then a timing report of the synthesized netlist
 # at the slow corner. The report must exist and state the worst slack, else the target fails.
-SYNTH_DIR   := $(CURDIR)/$(BUILD)/synth
+# SYNTH_TOP, SYNTH_F and SYNTH_SDC select what is synthesized: by default the multi-camera
+# configuration; a unit can be timed on its own, e.g.
+#   make synth SYNTH_TOP=fv_tq_mb SYNTH_F=rtl/tq/tq.f SYNTH_SDC=syn/fv_unit.sdc
+SYNTH_TOP   ?= fv_venc_multicam
+SYNTH_F     ?= rtl/fv_venc_multicam.f
+SYNTH_SDC   ?= syn/fv_venc.sdc
+SYNTH_DIR   := $(CURDIR)/$(BUILD)/synth/$(SYNTH_TOP)
 ORFS        = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
               DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR)/orfs \
-              FV_ROOT=$(CURDIR)
+              FV_ROOT=$(CURDIR) FV_SYNTH_TOP=$(SYNTH_TOP) FV_SYNTH_F=$(SYNTH_F) \
+              FV_SYNTH_SDC=$(CURDIR)/$(SYNTH_SDC)
 
 synth:
 	test -n "$${FLOW_HOME:-}" || { echo "FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(SYNTH_DIR)
 	rm -f $(SYNTH_DIR)/timing_wc.rpt
 	$(ORFS) synth
-	FV_NETLIST=$(SYNTH_DIR)/orfs/results/asap7/fv_venc_multicam/base/1_2_yosys.v \
-	FV_SDC=$(CURDIR)/syn/fv_venc.sdc FV_REPORT=$(SYNTH_DIR)/timing_wc.rpt \
+	FV_NETLIST=$(SYNTH_DIR)/orfs/results/asap7/$(SYNTH_TOP)/base/1_2_yosys.v \
+	FV_SDC=$(CURDIR)/$(SYNTH_SDC) FV_REPORT=$(SYNTH_DIR)/timing_wc.rpt FV_TOP=$(SYNTH_TOP) \
 	FV_LIBS="$$($(ORFS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	  sta -no_init -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/sta.log 2>&1 \
 	  || { tail -20 $(SYNTH_DIR)/sta.log; exit 1; }

@@ -3,15 +3,20 @@
 FV_ROOT ?= $(abspath $(dir $(DESIGN_CONFIG))..)
 
 export PLATFORM        = asap7
-export DESIGN_NAME     = fv_venc_multicam
-export DESIGN_NICKNAME = fv_venc_multicam
+# What is synthesized (make synth sets these): the multi-camera configuration by default, or
+# one unit with its file list and syn/fv_unit.sdc.
+FV_SYNTH_TOP ?= fv_venc_multicam
+FV_SYNTH_F   ?= rtl/fv_venc_multicam.f
+FV_SYNTH_SDC ?= $(FV_ROOT)/syn/fv_venc.sdc
+export DESIGN_NAME     = $(FV_SYNTH_TOP)
+export DESIGN_NICKNAME = $(FV_SYNTH_TOP)
 
-# Sources: the .v and .sv lines of the configuration's file list (the +incdir line is below).
-export VERILOG_FILES        = $(addprefix $(FV_ROOT)/,$(filter %.v %.sv,\
-                                $(shell cat $(FV_ROOT)/rtl/fv_venc_multicam.f)))
+# Sources: the .v and .sv lines of the file list, each once (the +incdir line is below).
+export VERILOG_FILES        = $(addprefix $(FV_ROOT)/,$(sort $(filter %.v %.sv,\
+                                $(shell cat $(FV_ROOT)/$(FV_SYNTH_F)))))
 export VERILOG_INCLUDE_DIRS = $(FV_ROOT)/rtl/include
 export VERILOG_DEFINES      = -DFV_ASAP7
-export SDC_FILE             = $(FV_ROOT)/syn/fv_venc.sdc
+export SDC_FILE             = $(FV_SYNTH_SDC)
 
 # Front end and synthesis options (the flow's ABC and adder mapping are not used).
 export SYNTH_HDL_FRONTEND = slang

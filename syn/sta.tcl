@@ -1,12 +1,12 @@
 # OpenSTA timing report of the synthesized netlist at the slow corner (make synth).
-# Environment: FV_LIBS (liberty files of the slow corner), FV_NETLIST, FV_SDC, FV_REPORT.
+# Environment: FV_LIBS (liberty files of the slow corner), FV_NETLIST, FV_TOP, FV_SDC, FV_REPORT.
 # Before placement the clock and reset networks are ideal and unbuffered, so this report times
 # the data paths; the layout flow gives the final figures.
 foreach lib $::env(FV_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(FV_NETLIST)
-link_design fv_venc_multicam
+link_design $::env(FV_TOP)
 read_sdc $::env(FV_SDC)
 
 set report $::env(FV_REPORT)
