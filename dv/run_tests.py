@@ -16,6 +16,9 @@ kind cmd: the rest of the line after the seed is a shell command, run from the r
           with FV_SEED, FV_CONFIG and FV_TEST_DIR in its environment; top module and file list
           are '-'.
 
+FV_BUILD_ROOT, when set, replaces build/tests as the build folder (separate builds can then run
+side by side from one tree).
+
 Every test runs from the repository root with FV_TEST_DIR set to its build folder. A test passes
 when it exits 0, prints no '%Error', '%Fatal', 'TEST FAILED' or assertion message, and the last
 line of its output (apart from Verilator's own '- ' report lines) is 'TEST PASSED <name>'.
@@ -38,7 +41,7 @@ import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-BUILD_ROOT = os.path.join(ROOT, "build", "tests")
+BUILD_ROOT = os.environ.get("FV_BUILD_ROOT") or os.path.join(ROOT, "build", "tests")
 
 VERILATOR_BUILD = [
     "verilator", "--binary", "--timing", "--assert",
