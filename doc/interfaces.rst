@@ -966,6 +966,16 @@ Abort, status and frame done
      - see above
      - nal -> sch
      - the run's last slice is published (or discarded, ABT = 1)
+   * - ``mem_sch_err_lost``
+     - 8
+     - mem -> sch
+     - saturating count of bus-error reports not made because the same client's previous
+       report was still pending (doc/mem.rst); the frame is aborted all the same
+   * - ``mem_idle``
+     - 1
+     - mem -> sch
+     - level, registered: nothing queued or outstanding in the memory port; the soft-reset
+       sequence waits for it before it releases the units
 
 sch retires a tag after the three done reports; it then writes the frame's status word
 (STAT0.CODE = FV_ST_*, doc/formats.rst) when the run ends the frame or the frame was
