@@ -970,7 +970,8 @@ Abort, status and frame done
      - 8
      - mem -> sch
      - saturating count of bus-error reports not made because the same client's previous
-       report was still pending (doc/mem.rst); the frame is aborted all the same
+       report was still pending (doc/mem.rst); such an error reaches its client in the
+       response code only, and sch does not abort its frame for it (doc/known-issues.rst)
    * - ``mem_idle``
      - 1
      - mem -> sch
