@@ -157,21 +157,37 @@ module fv_tq_mbdp #(
   wire       tq_intra = (tq_mbk == FV_MBK_I4) || (tq_mbk == FV_MBK_I16) || (tq_mbk == FV_MBK_IPCM);
   wire       tq_i16 = (tq_mbk == FV_MBK_I16);
   wire       tq_skip = (tq_mbk == FV_MBK_P_SKIP) || (tq_mbk == FV_MBK_B_SKIP);
-  wire [3:0] tq_q6_y;
-  wire [2:0] tq_r6_y;
-  wire [3:0] tq_q6_c;
-  wire [2:0] tq_r6_c;
+  wire [3:0] tq_q6_y_t;
+  wire [2:0] tq_r6_y_t;
+  wire [3:0] tq_q6_c_t;
+  wire [2:0] tq_r6_c_t;
   wire [5:0] tq_qpc_unused;
+  reg  [3:0] tq_q6_y;
+  reg  [2:0] tq_r6_y;
+  reg  [3:0] tq_q6_c;
+  reg  [2:0] tq_r6_c;
 
   fv_tq_qp_tab u_qp_tab (
     .tq_qp  (tq_qp),
     .tq_cqpo(tq_cqpo),
-    .tq_q6_y(tq_q6_y),
-    .tq_r6_y(tq_r6_y),
+    .tq_q6_y(tq_q6_y_t),
+    .tq_r6_y(tq_r6_y_t),
     .tq_qpc (tq_qpc_unused),
-    .tq_q6_c(tq_q6_c),
-    .tq_r6_c(tq_r6_c)
+    .tq_q6_c(tq_q6_c_t),
+    .tq_r6_c(tq_r6_c_t)
   );
+
+  // The QP tables sit behind the frame-table multiplexer; their outputs are registered at the
+  // MB's cycle 0 so that the quantizer's multiplier starts from a register. The first block
+  // reaches the quantizer at TQ_C_EMIT0 and the scaling at TQ_C_DQCB, both later.
+  always @(posedge clk) begin
+    if (tq_run && (tq_cyc == 7'd0)) begin
+      tq_q6_y <= tq_q6_y_t;
+      tq_r6_y <= tq_r6_y_t;
+      tq_q6_c <= tq_q6_c_t;
+      tq_r6_c <= tq_r6_c_t;
+    end
+  end
 
   // Inverse-pass relative cycle
   wire [  6:0] tq_icyc = tq_cyc - TQ_C_INV;
