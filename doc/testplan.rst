@@ -53,44 +53,80 @@ initial state; the bound checkers of dv/assert/common run in each.
      - Status
    * - Synchronous FIFO: order, full, empty, simultaneous push and pop
      - fill levels 0, 1, depth-1, depth; push on full refused
-     - ``unit_fifo_sync``
+     - ``fv_fifo_sync``
      - sv
-     - planned
+     - registered
    * - Asynchronous FIFO: order across unrelated clocks, Gray pointers, reset
      - clock ratios 1:4 to 4:1; full and empty flags from each side
-     - ``unit_fifo_async``
+     - ``fv_fifo_async``
      - sv
-     - planned
+     - registered
    * - Handshake synchronizer: one transfer per request, payload stable
      - back-to-back requests; requests during the acknowledge
-     - ``unit_sync_handshake``
+     - ``fv_sync_handshake``
      - sv
-     - planned
+     - registered
    * - Two-flop synchronizer and reset synchronizer
      - asynchronous assertion, deassertion after two edges, test_en bypass
-     - ``unit_sync_rst``
+     - ``fv_sync_2ff``, ``fv_rst_sync``
      - sv
-     - planned
+     - registered
    * - Round-robin arbiter: fairness, one-hot grant
      - every requester granted within N grants; grant held under no request change
-     - ``unit_arb_rr``
+     - ``fv_arb_rr``
      - sv
-     - planned
+     - registered
    * - Credit counter: never below zero or above the maximum
      - credit 0 and maximum; return and take in the same cycle
-     - ``unit_credit``
+     - ``fv_credit``
      - sv
-     - planned
+     - registered
    * - Skid buffer: no loss, no duplication under backpressure
      - ready toggling every cycle
-     - ``unit_skid``
+     - ``fv_skid``
      - sv
-     - planned
+     - registered
    * - RAM wrappers: read-during-write behavior, macro composition
      - depths and widths above 4,096 bits (macro path) and below
-     - ``unit_ram``
+     - ``fv_ram_sp``, ``fv_ram_sp_asap7``, ``fv_ram_1r1w``, ``fv_ram_1r1w_asap7``
      - sv
-     - planned
+     - registered
+   * - Clock-gate wrapper: enable latched while the clock is low, test enable forces the clock
+     - enable changes in both clock phases; test_en high
+     - ``fv_clk_gate``, ``fv_clk_gate_asap7``
+     - sv
+     - registered
+
+Verification components
+=======================
+
+The AXI memory model, the APB agent and the bound protocol checkers test themselves
+(dv/tests/fv_agents_test.sv). Each ``fv_agents_break_<fault>`` run injects one rule violation on
+purpose and passes only when the named checker rules report it (``+fv_expect_violation``): this
+shows that each checker can fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 22 6 8
+
+   * - Feature
+     - Cover points
+     - Test
+     - Kind
+     - Status
+   * - AXI memory model and APB agent: random latency, reordering, backpressure, wait states,
+       error injection, 128-bit and 64-bit data
+     - every response kind; reordering across IDs; PSLVERR
+     - ``fv_agents_128``, ``fv_agents_64``
+     - sv
+     - registered
+   * - Protocol checkers fail on a wrong input: WLAST, 4 KB crossing, burst type, size,
+       payload stability, hold, outstanding limits, stray R and B, APB setup, stability,
+       PSLVERR and read strobes
+     - one injected violation per run
+     - ``fv_agents_break_*`` (15 tests)
+     - sv
+     - registered
 
 Unit testbenches
 ================
@@ -279,17 +315,19 @@ expected values come from sw/regs/fv_venc_regs.csv.
      - every register and field of the description; ring wrap; ISR clears only read causes
      - ``fv_venc_drv_test``
      - cmd
-     - exists (not yet registered)
+     - registered
    * - Generated tables up to date
-     - gen_regs.py --check
-     - ``fv_venc_regs_gen_check``
+     - gen_regs.py --check (run first by ``fv_venc_drv_test``)
+     - ``fv_venc_drv_test``
      - cmd
-     - planned
+     - registered
    * - Reference model against ffmpeg
-     - model streams decoded by ffmpeg equal the model reconstruction
-     - ``fvm_ffmpeg_check``
+     - model streams decoded by ffmpeg equal the model reconstruction (I, P and B cases, both
+       configurations); the DPI-C layer reproduces the standalone encoder; the model's own
+       library self-test
+     - ``fvm_enc_ffmpeg``, ``fvm_dpi_check``, ``fvm_selftest``
      - cmd
-     - planned
+     - registered
 
 Throughput and latency (make perf, multi-camera, 1280x720)
 ==========================================================
@@ -356,10 +394,11 @@ Run once every unit runs at the top level.
      - planned
    * - Formal: arbiters, FIFOs, credit counters proven by SymbiYosys, the same properties run as SVA
        in Verilator
-     - make formal
+     - make formal (proofs of fv_fifo_sync, fv_arb_rr and fv_credit exist; the other arbiters,
+       FIFOs and counters follow with their units; not yet in CI)
      - ``formal``
      - make
-     - planned
+     - exists (not yet in CI)
    * - Mutants: 30 one-line faults, half in control logic, each caught by a named test
      - make mutants
      - ``mutants``
