@@ -2,47 +2,81 @@
 Known issues
 ============
 
-Features of the first release not yet built, missed targets, failing tests and checks not yet
-run, one line and a reason each. A release has none of the first three kinds.
+Features of the first release not yet built, missed targets, failing tests, weaknesses and
+checks not yet run, one line and a reason each. A release has none of the first three kinds.
 
-Units not yet built
-===================
+Units not yet built or not yet at the top level
+===============================================
 
-Until these units exist, ``fv_venc`` holds its outputs idle: no AXI request, every APB access
-ends with ``PSLVERR``, ``irq`` low.
+Built and tested on their own (unit tests in ``dv/tests.list``) but not yet instantiated in
+``fv_venc``: tq (transform, quantization, reconstruction datapath), ec (CAVLC coder, NAL header,
+emulation prevention and ring blocks; the packer's top is not built), mem (memory port), the
+register file, its crossing and the interrupt block of sched. Until the pipeline exists
+``fv_venc`` holds its outputs idle: no AXI request, every APB access ends with ``PSLVERR``,
+``irq`` low.
 
-- sched (channel scheduler and command processor, registers, interrupts, abort): not built yet;
-  the register map (doc/registers.rst) is specified first.
-- mem (memory port, regulators, QoS, AXI4 master): not built yet; its interfaces are being
-  specified.
+- sched: the command processor (descriptor fetch and validation, frame-parameter table, MB
+  sequencer, channel choice, frame retirement) is not built yet.
 - src (source fetch and subsampler): not built yet.
-- refc (sliding reference cache): not built yet; the belt format is being specified.
+- refc (sliding reference cache): not built yet.
 - ime (coarse integer search): not built yet.
 - fme (refinement and fractional search): not built yet.
 - md (intra prediction and mode decision): not built yet.
-- tq (transform, quantization, reconstruction, motion compensation): not built yet.
+- mc (chroma fetch, luma and chroma motion compensation): not built yet.
 - nbr (neighbor context and motion-vector prediction): not built yet.
 - dbf (deblocking filter): not built yet.
-- ec (CAVLC coder and NAL packer): not built yet.
+- nal (the NAL packer's top: row join, slice headers): not built yet.
 - rc (rate control): not built yet; the algorithm is specified in doc/algorithms-coding.rst.
+- ``fv_tq_blk4`` (the block-level tq pipeline) is tested but has no user until md lands.
 
 Tests and measurements
 ======================
 
 - Every test of doc/testplan.rst with status planned: not written yet, because the units it
-  exercises do not exist.
-- The throughput and latency figures (cycles per MB, reference bytes per MB, frame-start
-  latency, slice-done latency, regulator accuracy): not measured; they need the whole pipeline.
-- ``fv_venc_drv_test`` (driver against a register model): runs by hand, not yet in
-  ``dv/tests.list``.
+  exercises are not at the top level.
+- Top-level encoding tests (IDR and P frames, NV12 and I420, crop, slice heights, panning,
+  random AXI latency, ring wrap): not possible until the pipeline is at the top level.
+- ``make perf``: ``dv/tests_perf.list`` holds no test yet, so the target has nothing to run and
+  no figure is measured (cycles per MB, reference bytes per MB, frame-start and slice-done
+  latency, regulator accuracy).
+
+Weaknesses
+==========
+
+- Memory port: a bus error that finds the same client's previous report still pending is only
+  counted (``mem_sch_err_lost``); its frame is not aborted (doc/mem.rst, error routing).
+- CAVLC: the per-channel row counter SEQ of the staging header needs a clear from sched when
+  ``CH_CTRL.EN`` rises; the signal is specified but not driven until sched's command processor
+  is wired (doc/ec.rst).
+- Soft reset: the drain with all write strobes low (doc/registers.rst, soft reset) is not built.
+- ``CH_REF_BYTES``: the register exists, but nothing counts into it yet.
+- Reference model: its staging-slot image follows an earlier revision of doc/formats.rst in
+  places; the scoreboard compares byte streams and reconstructions only, not staging slots.
+- Sensor-node: coding rows in turn makes every P and B MB wait for its left neighbor's mode
+  decision (doc/architecture.rst); its throughput is bounded by that dependence.
+- Verilator checks no X: the checkers' "no X on valid" rules cannot fire in Verilator runs; the
+  random initial state is the substitute until the gate-level check runs.
+- Verilator evaluates ``$stable`` and ``$past`` wrongly inside generate loops of more than one
+  iteration: the checkers that need them per element are written without them.
+- The SDC has no max-delay constraints on the handshake and asynchronous-FIFO crossing paths.
+- Line length (100 columns) is not checked by a tool; the format check does not enforce it.
+
+Missed targets
+==============
+
+- tq datapath timing: ``make synth SYNTH_TOP=fv_tq_mb SYNTH_F=rtl/tq/tq.f
+  SYNTH_SDC=syn/fv_unit.sdc`` measured a worst slack of -716.3 ps at the slow corner before the
+  QP-table outputs were registered; the figure after that change is not yet measured.
 
 Checks not yet run
 ==================
 
 - coverage (90% of lines and branches, the test plan's cover points): not run; it starts once
   every unit runs at the top level.
-- formal (SymbiYosys proofs of the arbiters, FIFOs and credit counters): not run yet.
+- formal: the SymbiYosys proofs of dv/formal (arbiter, synchronous FIFO, credit counter) exist
+  and ``make formal`` runs them, but they are not yet part of CI.
 - mutants (30 one-line RTL faults): not run; they are drawn once the units exist.
 - pnr (layout of the smallest configuration, gate-level reset check): not run; it needs the
   whole design.
-- synth (synthesis and timing of multi-camera): not meaningful until the units exist.
+- synth of the multi-camera configuration: runs (``make synth``), but while ``fv_venc`` holds
+  its outputs idle the netlist is nearly empty and its timing says nothing about the units.
