@@ -30,4 +30,10 @@ Unit microarchitecture pages, one per unit, are added with the units: ``sched.rs
 ``src.rst``, ``refc.rst``, ``ime.rst``, ``fme.rst``, ``md.rst``, ``tq.rst``, ``nbr.rst``,
 ``dbf.rst``, ``ec.rst``, ``rc.rst`` and ``common.rst``. Until a page exists, the pages above that
 name it (for example doc/refc.rst) refer to what it will fix; this index lists it when it is
-written.
+written. Written so far:
+
+- ``sched_regs.rst``: the register file of sched, its clock-domain crossing and the interrupt
+- ``mem.rst``: the memory port
+- ``src.rst``: source fetch and subsampler
+- ``tq.rst``: transform, quantization and reconstruction
+- ``ec.rst``: CAVLC coder, NAL header, emulation prevention and ring blocks

@@ -1,0 +1,36 @@
+// fv_src_bind: binds the src checker to every fv_src instance.
+bind fv_src fv_src_chk #(
+  .MBH_W (FV_MBH_W),
+  .MRQ_W (FV_MRQ_W),
+  .SUB_W (FV_SUBMB_W),
+  .ADDR_W(FV_MEM_ADDR_W),
+  .LEN_W (FV_MEM_LEN_W),
+  .BEAT_B(FV_MEM_BEAT_B),
+  .SLOTS (FV_SRC_SLOTS)
+) u_fv_src_chk (
+  .clk         (clk),
+  .rst_n       (rst_n),
+  .mbc_valid   (sch_src_mbc_valid),
+  .mbc_ready   (sch_src_mbc_ready),
+  .mbc_data    (sch_src_mbc_data),
+  .ar_valid    (src_mem_ar_valid),
+  .ar_ready    (src_mem_ar_ready),
+  .ar_data     (src_mem_ar_data),
+  .r_valid     (mem_src_r_valid),
+  .r_ready     (mem_src_r_ready),
+  .r_last      (mem_src_r_last),
+  .out_valid   (src_ime_mb_valid),
+  .out_ready   (src_ime_mb_ready),
+  .out_data    (src_ime_mb_data),
+  .rd_en       (src_rfn_rd_en),
+  .rd_slot     (src_rfn_rd_slot),
+  .rel_valid   (src_rfn_rel_valid),
+  .rel_slot    (src_rfn_rel_slot),
+  .used        (src_used),
+  .rr_out_valid(src_rr_out_valid),
+  .rr_pop      (src_rr_pop),
+  .wr_en       (src_wr_en),
+  .wr_addr     (src_wr_addr),
+  .def_pending (u_asm.as_def_q),
+  .wr_from_row (u_asm.as_wr_v)
+);
