@@ -37,3 +37,4 @@ written. Written so far:
 - ``src.rst``: source fetch and subsampler
 - ``tq.rst``: transform, quantization and reconstruction
 - ``ec.rst``: CAVLC coder, NAL header, emulation prevention and ring blocks
+- ``rc.rst``: rate control
