@@ -36,6 +36,15 @@ Tests and measurements
   exercises are not at the top level.
 - Top-level encoding tests (IDR and P frames, NV12 and I420, crop, slice heights, panning,
   random AXI latency, ring wrap): not possible until the pipeline is at the top level.
+- Switch-point cover points (cg_switch of dv/env/fv_env_cov.sv): not sampled; only the top-level
+  environment's monitor of the scheduler produces them, and no top-level encoding test exists.
+- Clamped-center cover points left_x_frame and top_x_frame: not hit by fv_env_sb_cover; the
+  model's search does not produce them on its content (reason in dv/tests/fv_env_cov.bins), and
+  they are neither shown reachable nor excluded.
+- End-to-end scoreboard: frames that end with FSTAT BUS_ERROR, ABORTED or STAGING_OVERFLOW, and
+  the row staging slots, are not checked; it checks frames that complete with FSTAT OK.
+- The cycle watchdog cannot catch a hang inside a call that consumes no simulated time (model
+  calls over DPI-C, ffmpeg); the test runner's time-out catches it.
 - ``make perf``: ``dv/tests_perf.list`` holds no test yet, so the target has nothing to run and
   no figure is measured (cycles per MB, reference bytes per MB, frame-start and slice-done
   latency, regulator accuracy).

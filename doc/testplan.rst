@@ -101,7 +101,8 @@ Verification components
 =======================
 
 The AXI memory model, the APB agent and the bound protocol checkers test themselves
-(dv/tests/fv_agents_test.sv). Each ``fv_agents_break_<fault>`` run injects one rule violation on
+(dv/tests/fv_agents_test.sv); the frame producer, the end-to-end scoreboard and the covergroups
+of dv/env test themselves against the reference model alone (dv/tests/tb_fv_env_*.sv). Each ``fv_agents_break_<fault>`` run injects one rule violation on
 purpose and passes only when the named checker rules report it (``+fv_expect_violation``): this
 shows that each checker can fail.
 
@@ -126,6 +127,34 @@ shows that each checker can fail.
      - one injected violation per run
      - ``fv_agents_break_*`` (15 tests)
      - sv
+     - registered
+   * - Frame producer: lavfi testsrc2, mandelbrot and smptebars; moving textures (pan, vertical,
+       conveyor beyond +/-64, zoom); NV12 and I420 with stride and crop; descriptors, doorbell,
+       CH_DESC_TAIL, CH_BS_WR_PTR and CH_BS_RD_PTR
+     - every coded sample at its descriptor address; every descriptor field; ring full and HEAD
+       wrap; the model fed from memory codes the stream of the model fed from the file
+     - ``fv_env_producer``
+     - cmd
+     - registered
+   * - End-to-end scoreboard against a ring and reconstruction writer fed from the model: every
+       ring byte in order across the wrap, WR_PTR on slice ends, status area, untiled
+       reconstruction, ffmpeg decode equal to the reconstruction, both configurations
+     - wrap inside a start code, inside 00 00 03, at a slice end
+     - ``fv_env_sb_self``, ``fv_env_sb_sensor``
+     - cmd
+     - registered
+   * - Scoreboard fails on a wrong input: one ring byte, one reconstruction pixel, the ring wrap
+       offset, the published WR_PTR
+     - one injected fault per run
+     - ``fv_env_sb_break_*`` (4 tests)
+     - cmd
+     - registered
+   * - Covergroups from the model's per-MB decisions: MB kinds, partitions per slice type,
+       Intra4x4, Intra16x16 and chroma modes, QP, clamped centers per side and cause, slice type
+       and height, ring wrap kinds
+     - the bins of dv/tests/fv_env_cov.bins
+     - ``fv_env_sb_cover``
+     - cmd
      - registered
 
 Unit testbenches

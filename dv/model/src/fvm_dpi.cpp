@@ -8,6 +8,7 @@
 // the getters (stream bytes, ring bytes, reconstruction, per-MB fields, rows, slices).
 // Function-level use: SATD, TQ of a 4x4 block, CAVLC of one block, LPT-DCT, the MV cost, and
 // motion search of one MB against a reference loaded with fvm_dpi_me_ref_*.
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstring>
@@ -211,6 +212,10 @@ int fvm_dpi_src_file(int ch, const char* path, int width, int height, int nv12, 
   if (!ok) return -3;
   fvm_dpi_src_begin(ch, width, nv12 ? width : width / 2, nv12, crop_x, crop_y, crop_w, crop_h);
   size_t ys = size_t(width) * height;
+  // fvm_dpi_src_begin sizes the planes for the crop's rows; the file frame has all rows.
+  c->plane[0].resize(std::max(c->plane[0].size(), ys));
+  c->plane[1].resize(std::max(c->plane[1].size(), nv12 ? ys / 2 : ys / 4));
+  if (!nv12) c->plane[2].resize(std::max(c->plane[2].size(), ys / 4));
   std::memcpy(c->plane[0].data(), b.data(), ys);
   if (nv12) {
     std::memcpy(c->plane[1].data(), b.data() + ys, ys / 2);
