@@ -8,16 +8,17 @@ checks not yet run, one line and a reason each. A release has none of the first 
 Units not yet built or not yet at the top level
 ===============================================
 
-Built and tested on their own (unit tests in ``dv/tests.list``) but not yet instantiated in
-``fv_venc``: tq (transform, quantization, reconstruction datapath), ec (CAVLC coder, NAL header,
-emulation prevention and ring blocks; the packer's top is not built), mem (memory port), the
-register file, its crossing and the interrupt block of sched. Until the pipeline exists
+Built but not yet instantiated in ``fv_venc``: tq (transform, quantization, reconstruction
+datapath; unit tests ``fv_tq_blk4``, ``fv_tq_mb``), ec (CAVLC coder, NAL header, emulation
+prevention and ring blocks; unit test ``fv_vlc_res`` of the residual coder; the packer's top is
+not built), mem (memory port; its unit testbench is not registered yet), src (source fetch and
+subsampler; no unit test yet), rc (rate control; no unit test yet), and the register file, its
+crossing and the interrupt block of sched. Until the pipeline exists
 ``fv_venc`` holds its outputs idle: no AXI request, every APB access ends with ``PSLVERR``,
 ``irq`` low.
 
 - sched: the command processor (descriptor fetch and validation, frame-parameter table, MB
   sequencer, channel choice, frame retirement) is not built yet.
-- src (source fetch and subsampler): not built yet.
 - refc (sliding reference cache): not built yet.
 - ime (coarse integer search): not built yet.
 - fme (refinement and fractional search): not built yet.
@@ -26,7 +27,6 @@ register file, its crossing and the interrupt block of sched. Until the pipeline
 - nbr (neighbor context and motion-vector prediction): not built yet.
 - dbf (deblocking filter): not built yet.
 - nal (the NAL packer's top: row join, slice headers): not built yet.
-- rc (rate control): not built yet; the algorithm is specified in doc/algorithms-coding.rst.
 - ``fv_tq_blk4`` (the block-level tq pipeline) is tested but has no user until md lands.
 
 Tests and measurements
@@ -73,9 +73,10 @@ Weaknesses
 Missed targets
 ==============
 
-- tq datapath timing: ``make synth SYNTH_TOP=fv_tq_mb SYNTH_F=rtl/tq/tq.f
-  SYNTH_SDC=syn/fv_unit.sdc`` measured a worst slack of -716.3 ps at the slow corner before the
-  QP-table outputs were registered; the figure after that change is not yet measured.
+None measured so far: the throughput, latency and bandwidth targets are not measured yet (above).
+The tq MB datapath alone meets the 2 ns clock at the slow corner (worst slack +61.9 ps,
+``make synth SYNTH_TOP=fv_tq_mb SYNTH_F=rtl/tq/tq.f SYNTH_SDC=syn/fv_unit.sdc``); the other units
+have not been timed on their own yet.
 
 Checks not yet run
 ==================
