@@ -68,15 +68,21 @@ Weaknesses
 - Verilator evaluates ``$stable`` and ``$past`` wrongly inside generate loops of more than one
   iteration: the checkers that need them per element are written without them.
 - The SDC has no max-delay constraints on the handshake and asynchronous-FIFO crossing paths.
+- Refinement to fractional handoff: its pixel buffer is written one 16-byte word per cycle
+  (doc/interfaces.rst, stage handoff), and an MB fills 4 x 64 region words plus 24 source words,
+  280 write cycles, more than the 200-cycle stage budget; the handoff needs a wider write before
+  rfn is built.
 - Line length (100 columns) is not checked by a tool; the format check does not enforce it.
 
 Missed targets
 ==============
 
 None measured so far: the throughput, latency and bandwidth targets are not measured yet (above).
-The tq MB datapath alone meets the 2 ns clock at the slow corner (worst slack +61.9 ps,
-``make synth SYNTH_TOP=fv_tq_mb SYNTH_F=rtl/tq/tq.f SYNTH_SDC=syn/fv_unit.sdc``); the other units
-have not been timed on their own yet.
+Units timed on their own at the slow corner against the 2 ns clock with syn/fv_unit.sdc (a
+quarter period of input and output delay), each by ``make synth SYNTH_TOP=<top>
+SYNTH_F=<file list> SYNTH_SDC=syn/fv_unit.sdc``: fv_tq_mb (rtl/tq/tq.f) worst slack +61.9 ps,
+fv_src (rtl/src/src.f) +761.2 ps, fv_rc (rtl/rc/rc.f) +941.9 ps. The other units have not been
+timed on their own.
 
 Checks not yet run
 ==================
