@@ -32,6 +32,8 @@ Unit microarchitecture pages, one per unit, are added with the units: ``sched.rs
 name it (for example doc/refc.rst) refer to what it will fix; this index lists it when it is
 written. Written so far:
 
+- ``sched.rst``: the channel scheduler's command processor (descriptor rings, checks, channel
+  choice, MB sequencer, retirement)
 - ``sched_regs.rst``: the register file of sched, its clock-domain crossing and the interrupt
 - ``mem.rst``: the memory port
 - ``src.rst``: source fetch and subsampler

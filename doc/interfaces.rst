@@ -850,7 +850,8 @@ Rules:
   bytes, doc/registers.rst); AxQOS comes from the channel's class register.
 * Errors: an SLVERR or DECERR response is passed to the client (``r_resp`` on every beat of
   the burst, ``b_resp``) and reported once per burst on ``mem_sch_err``. For TAGV = 1 sch
-  aborts that frame; for DESC, the channel.
+  aborts that frame. For DESC (TAGV = 0) a failing descriptor read completes that descriptor
+  with FV_ST_BUS_ERR, and a failing status write is only captured in CH_ERR_* (doc/sched.rst).
 * Aborted frames: requests with TAGV = 1 and ``sch_abort[TAG]`` set that mem has not issued
   complete locally with FV_MRSP_DROP (reads: zero data, full beat count).
 

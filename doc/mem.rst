@@ -300,8 +300,10 @@ Error routing
 * fv_mem_err holds one pending report per client (a read event wins over a write event in the
   same cycle); an event that finds the client's report pending is counted in
   ``mem_sch_err_lost`` instead. Pending reports leave round-robin through a registered stream
-  with FV_MERR fields CLI, CH, TAG, TAGV, WR, RESP, ADDR. sch aborts the frame (TAGV = 1) or the
-  channel (DESC client) and sets ``sch_abort[TAG]``.
+  with FV_MERR fields CLI, CH, TAG, TAGV, WR, RESP, ADDR. For TAGV = 1 sch aborts the frame and
+  sets ``sch_abort[TAG]``; for the DESC client (TAGV = 0) a failing descriptor read completes
+  that descriptor with FV_ST_BUS_ERR and a failing status write is only captured in CH_ERR_*
+  (doc/sched.rst).
 * Drain: from the cycle ``sch_abort[TAG]`` is seen, the oldest request of a client that belongs
   to that tag is completed locally instead of issued: reads as zero beats with FV_MRSP_DROP,
   writes by consuming their LEN + 1 beats and answering FV_MRSP_DROP after the last one, both in

@@ -1,0 +1,531 @@
+Channel scheduler and command processor (sched)
+===============================================
+
+This page is the microarchitecture of the command-processor half of rtl/sched (modules
+``fv_sch_*`` other than the register file, the APB crossing and the interrupt logic). The
+contracts it implements are those of doc/interfaces.rst; memory formats are doc/formats.rst's.
+
+.. contents::
+   :local:
+   :depth: 1
+
+Register file boundary
+----------------------
+
+The register file half of sched (``fv_sch_regs*``, ``fv_sch_apb*``, ``fv_sch_irq*``) holds the
+APB4 slave, the APB-to-core crossing, the core-domain copies of the shadow registers and the
+interrupt status, enable and summary. The command processor (``fv_sch_cmd`` and the modules
+below it) holds every core-domain register of doc/registers.rst except the register copies:
+the timer, the descriptor tails, the channel status, the bitstream write pointers, the error
+capture and the counters. The two halves meet at the signals below, all in the core domain.
+Per-channel signals are flattened vectors: channel n at ``[n * W +: W]`` for a field of W bits.
+
+Register copies (register file to command processor). Registers in the register file's core
+side; a level changes only when the crossing applies a write. A ``_wr`` signal is a one-cycle
+pulse in the cycle the write is applied (the new value is visible from the same cycle).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``sch_reg_en``
+     - 1
+     - CTRL.EN: 0 stops new frame starts (frames in flight finish)
+   * - ``sch_reg_fme_en``
+     - 1
+     - FME_ON = CFG_FME_EN and CTRL.FME_EN (the register file forms the AND)
+   * - ``sch_reg_soft_rst``
+     - 1
+     - CTRL.SOFT_RST reads 1: no new frame start and no new MB dispatch; the register file
+       waits for ``sch_stat_idle`` (and the memory port's idle) before it resets the domains
+   * - ``sch_reg_tdiv``, ``sch_reg_tdiv_wr``
+     - 16, 1
+     - TIMER_PRESCALE.DIV; the pulse restarts the prescaler count
+   * - ``sch_reg_ch_en``
+     - NUM_CH
+     - CH_CTRL.EN. The register file clears it itself on a CH_ABORT write and on soft reset;
+       the command processor sees the rising edge and resets the channel's context
+       (doc/formats.rst, context RAM: NEED_IDR = 1, slot counters 0, CH_DL_MISS 0)
+   * - ``sch_reg_abort``
+     - NUM_CH
+     - pulse: a CH_ABORT write with ABORT = 1 applied. The register file sets CH_ABORT.ABORT
+       and clears it when the ABORT_DONE cause of the channel arrives on ``sch_irq_ev``
+   * - ``sch_reg_class``
+     - NUM_CH
+     - CH_CLASS.CLASS (FV_CLS_*)
+   * - ``sch_reg_late_skip``
+     - NUM_CH
+     - CH_DL_POLICY.LATE_SKIP
+   * - ``sch_reg_quantum``
+     - NUM_CH x 8
+     - CH_WRR_WEIGHT.QUANTUM (1..255 groups)
+   * - ``sch_reg_desc_base``
+     - NUM_CH x FV_MEM_ADDR_W
+     - CH_DESC_BASE_HI and _LO as one byte address (bits 6:0 zero)
+   * - ``sch_reg_desc_size``, ``sch_reg_desc_size_wr``
+     - NUM_CH x 16, NUM_CH
+     - CH_DESC_SIZE.ENTRIES; the pulse clears CH_DESC_TAIL (held here) and the fetch index;
+       the register file clears CH_DESC_HEAD itself
+   * - ``sch_reg_desc_head``
+     - NUM_CH x 16
+     - CH_DESC_HEAD, the doorbell: fetching starts when it differs from the fetch index
+   * - ``sch_reg_stg_base``, ``sch_reg_stg_size``, ``sch_reg_stg_cnt``
+     - NUM_CH x (FV_MEM_ADDR_W, FV_STG_SZ_W, 5)
+     - CH_STG_BASE as a byte address, CH_STG_SLOT_SIZE in bytes, CH_STG_SLOT_CNT.COUNT
+   * - ``sch_reg_save_base``
+     - NUM_CH x FV_MEM_ADDR_W
+     - CH_SAVE_BASE as a byte address
+   * - ``sch_reg_level``, ``sch_reg_cqpo``, ``sch_reg_slice_h``
+     - NUM_CH x (8, 5, 2)
+     - CH_STREAM.LEVEL_IDC, CHROMA_QP_OFS, SLICE_H
+   * - ``sch_reg_rcm``
+     - NUM_CH x 2
+     - CH_RC_MODE.MODE (copied into the frame-parameter table field RCM)
+   * - ``sch_reg_bs_size_wr``
+     - NUM_CH
+     - pulse: CH_BS_SIZE written; clears CH_BS_WR_PTR (held here)
+   * - ``sch_reg_err_clr``
+     - NUM_CH
+     - pulse: a write of CH_ERR_INFO with VALID = 1 (W1C) applied
+
+The other register copies (``sch_reg_qos``, ``sch_reg_rate``, ``sch_reg_depth``,
+``sch_reg_depth_wr`` for mem; the bitstream ring and read pointer for nal; ``CH_RC_*`` for rc)
+go from the register file to those units directly; the command processor does not use them.
+
+Core-domain register values (command processor to register file). All are registers; a read
+through the crossing returns the value in its service cycle. The register file builds the
+register words from these fields (CH_STATUS from the ``sch_stat_*`` status bits, CH_ERR_INFO
+from the error fields, and so on) and decides PSLVERR (the lock rule uses ``sch_stat_busy``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Signal
+     - Width
+     - Register field
+   * - ``sch_stat_tick``
+     - 32
+     - TIMER.TICK
+   * - ``sch_stat_idle``
+     - 1
+     - no frame tag valid, no frame being started, no descriptor read or status write
+       outstanding (GSTATUS.IDLE together with the memory port's idle)
+   * - ``sch_stat_tail``
+     - NUM_CH x 16
+     - CH_DESC_TAIL
+   * - ``sch_stat_busy``, ``_need_idr``, ``_ring_stall``, ``_desc_empty``, ``_preempted``
+     - NUM_CH each
+     - CH_STATUS.BUSY, NEED_IDR, RING_STALL, DESC_EMPTY, PREEMPTED
+   * - ``sch_stat_last_status``, ``sch_stat_last_desc``
+     - NUM_CH x 8, NUM_CH x 16
+     - CH_STATUS.LAST_STATUS, LAST_DESC
+   * - ``sch_stat_bs_wr_ptr``
+     - NUM_CH x 28
+     - CH_BS_WR_PTR
+   * - ``sch_stat_err_addr``
+     - NUM_CH x FV_MEM_ADDR_W
+     - CH_ERR_ADDR_HI and _LO
+   * - ``sch_stat_err_cli``, ``_err_resp``, ``_err_wr``, ``_err_vld``
+     - NUM_CH x (4, 2, 1, 1)
+     - CH_ERR_INFO.CLIENT, RESP, WRITE, VALID
+   * - ``sch_stat_ref_bytes``
+     - NUM_CH x 32
+     - CH_REF_BYTES
+   * - ``sch_stat_dl_miss``
+     - NUM_CH x 16
+     - CH_DL_MISS
+
+Interrupt events (command processor to interrupt logic), a stream:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``sch_irq_ev_valid``, ``sch_irq_ev_ready``
+     - 1, 1
+     - event record handshake (interfaces.rst stream rules)
+   * - ``sch_irq_ev_ch``
+     - FV_CH_W
+     - channel
+   * - ``sch_irq_ev_cause``
+     - 6
+     - causes, in CH_INT_STATUS bit order: 0 SLICE_DONE, 1 FRAME_DONE, 2 FRAME_ERR,
+       3 ABORT_DONE, 4 RING_STALL, 5 DESC_EMPTY (one or more bits set)
+
+The command processor keeps a pending cause set per channel: a cause is added in the cycle
+after the state it reports has been published on the ``sch_stat_*`` outputs (descriptor
+status write response returned, tail advanced, write pointer updated), and the pending sets
+are offered to ``sch_irq_ev`` in round-robin order over the channels. A cause raised again
+before its record has been taken merges into the same record; as CH_INT_STATUS bits are
+sticky, no interrupt is lost. ``sch_irq_ev_ready`` low delays the records only, never the
+command processor. RING_STALL comes from ``nal_sch_stall`` and SLICE_DONE from
+``nal_sch_sdn`` (after CH_BS_WR_PTR has taken the slice's WPTR), both passed through the
+same pending sets.
+
+Structure
+---------
+
+.. code-block:: text
+
+   sch_reg_* copies                                                    sch_stat_*, sch_irq_ev
+        |                                                                      ^
+        v                                                                      |
+   fv_sch_dma ---- descriptor slots, deadlines ---> fv_sch_arb (EDF tree, WRR) |
+     |  ^  (client desc: ring reads,                   | choice               |
+     |  |   status writes)                             v                      |
+     |  +---- completion records ---- fv_sch_ret <-- fv_sch_start ---> fv_sch_ftab -> sch_ftab,
+     |            (retirement, abort,     ^   ^        | run start            sch_abort
+     |             errors, counters)      |   |        v
+     |                                    |   +---- fv_sch_seq ---> MB commands (src, rfc, nbr)
+     +--> fv_sch_ev (cause records)       |        |    ^   ^       group-start events, row QP
+                                          |        v    |   |       requests
+                 done reports, mem_sch_err,   fv_sch_d16 (belt offset from nbr_sch_mot)
+                 slice done, ring stall       fv_sch_timer (TIMER.TICK)
+
+``fv_sch_cmd`` instantiates the modules below and forms the candidate vector; it holds no
+other logic. Every module follows doc/interfaces.rst for its unit-level streams: valid and
+payload from registers, ready never depending on the same interface's valid.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Module
+     - Function
+   * - ``fv_sch_timer``
+     - TIMER.TICK: a prescaler counts 0 .. TIMER_PRESCALE.DIV, the tick advances when it wraps
+       (every DIV + 1 core cycles); a TIMER_PRESCALE write restarts the prescaler.
+   * - ``fv_sch_dma``
+     - descriptor fetch per channel, the descriptor buffer, status write-back, CH_DESC_TAIL,
+       CH_STATUS.LAST_*, CH_DL_MISS, the FRAME_DONE / FRAME_ERR / DESC_EMPTY causes
+   * - ``fv_sch_arb``
+     - channel choice: earliest deadline first among real-time candidates, round-robin among
+       best-effort candidates (the quantum is counted by the sequencer)
+   * - ``fv_sch_start``
+     - frame start engine: descriptor checks, frame-parameter table entry, run start, immediate
+       completion of failing descriptors, NEED_IDR, frame_num, the last IDR frame's size
+   * - ``fv_sch_ftab``
+     - the FV_TAG_N-entry frame-parameter table and the ``sch_abort`` levels
+   * - ``fv_sch_seq``
+     - MB sequencer: group-start events, coding order, MB headers, row QP requests, staging
+       slot assignment, preemption, run end
+   * - ``fv_sch_d16``
+     - belt offset d16 of the next group from the motion reports (doc/belt.rst)
+   * - ``fv_sch_ret``
+     - per-tag retirement, per-channel frame records, first error cause, abort, error capture,
+       CH_BS_WR_PTR, RING_STALL, BUSY, CH_REF_BYTES, the completion records
+   * - ``fv_sch_ev``
+     - pending interrupt causes per channel and the ``sch_irq_ev`` record stream
+
+Descriptor fetch and status write-back (fv_sch_dma)
+---------------------------------------------------
+
+Each channel holds at most one descriptor in hardware: the one at CH_DESC_TAIL, in a slot of
+the descriptor buffer (``fv_ram_1r1w``, NUM_CH x 128 bytes, one data beat per word). A channel
+needs a fetch when CTRL.EN, CH_CTRL.EN, no soft reset, its slot is empty, no fetch of it is
+open, no status write of it is queued and CH_DESC_TAIL differs from CH_DESC_HEAD (the
+doorbell). A round-robin arbiter (``fv_arb_rr``) picks among the real-time channels that need a
+fetch, or among all of them when no real-time channel does. The read request is one burst of
+128 bytes (8 beats at 128 bits, 16 at 64 bits) at ``CH_DESC_BASE + 128 * TAIL`` on client
+desc with TAGV = 0; up to four descriptor reads are open, their channels kept in request
+order in a small FIFO (reads of one client return in order). Every beat is written into the
+buffer (``r_ready`` is always 1); the DEADLINE word is captured into a per-channel register
+for the arbiter; after the last beat the slot is full. A burst with an SLVERR or DECERR beat
+marks the slot as failed with its first error response (the memory port reports the burst on
+``mem_sch_err`` too, which the error capture of fv_sch_ret records).
+
+A completion record (from fv_sch_ret: a frame that ran, or a descriptor completed at once)
+enters an eight-entry FIFO and is written as the 32-byte status area (doc/formats.rst, status
+area) of descriptor TAIL: one AW request, the beats, then the write response. On the write
+response, in the same cycle: CH_DESC_TAIL advances (N - 1 to 0), the slot empties,
+CH_STATUS.LAST_STATUS and LAST_DESC take the frame's code and index, and CH_DL_MISS counts a
+real-time frame that ended after its deadline (saturating; cleared when CH_CTRL.EN rises). One
+cycle later the causes go to fv_sch_ev: FRAME_DONE for codes OK and SKIPPED_LATE, FRAME_ERR for
+the other codes except ABORTED (which reports ABORT_DONE instead, below), and DESC_EMPTY when
+the new TAIL equals HEAD. STAT3 carries the ring index; ERR_ADDR and STAT0.ERR_HI the failing
+burst's address. The status write's own response code is not inspected: a failing status
+write is reported by the memory port and captured in CH_ERR_* like every bus error.
+
+A CH_DESC_SIZE write clears CH_DESC_TAIL (the register file clears HEAD). A fetched descriptor
+of a channel whose CH_CTRL.EN is 0 and that no frame uses is dropped, so software may rewrite
+the ring while the channel is disabled; it is fetched again after the channel is enabled.
+
+Channel choice (fv_sch_arb)
+---------------------------
+
+A channel is a *candidate* when no soft reset is pending and either (new frame) CTRL.EN and
+CH_CTRL.EN are 1, its slot is full, and it has no frame in flight (started and not yet
+completed, or with its completion record not yet taken by fv_sch_dma, or with a status write
+queued), or (resumption) it has a preempted frame that has no error cause.
+
+Real-time candidates enter a comparator tree with one level per pipeline stage (three levels
+at eight channels, registered candidates in front): two entries compare by the signed 32-bit
+difference of their DEADLINE words, so the order is right across the timer wrap when the
+deadlines lie within 2^31 ticks of each other; ties go to the lower channel. The result is one
+to four cycles old (``1 + log2`` of the padded channel count). Best-effort candidates are served
+by ``fv_arb_rr``: the grant (registered) is the next best-effort candidate after the one served
+last; ``arb_be_take`` moves the pointer. The weight is CH_WRR_WEIGHT.QUANTUM, a number of
+groups per turn, counted by the sequencer (below). A real-time candidate always goes before a
+best-effort one. NUM_CH is checked at elaboration (1 to 8).
+
+Frame start and descriptor checks (fv_sch_start)
+------------------------------------------------
+
+When the MB sequencer has no run and a tag is free, the engine takes the arbiter's choice (the
+earliest-deadline real-time candidate, else the best-effort one) if that channel is still a
+candidate. It reads the first 96 bytes of the slot (six beats at 128 bits) into registers, then
+checks in two registered stages:
+
+1. W_mb and H_mb (CROP_W and CROP_H rounded up to 16), CROP_X + CROP_W, DEADLINE - TICK, the
+   effective slice height (CTRL.SLICE_H, or CH_STREAM.SLICE_H for code 3), the descriptor's
+   address;
+2. the outcome: ``BUS_ERROR`` when the fetch failed; else ``BAD_DESCRIPTOR`` when any check of
+   doc/formats.rst (descriptor checks) fails: TYPE 3, IDR with TYPE other than I, DBF_IDC 3,
+   ALPHA or BETA outside -6 .. +6, QP_OVR with QP above 51, whole-frame slices on a
+   best-effort channel, CROP_W or CROP_H zero or odd, CROP_X or CROP_Y odd, 16 W_mb above
+   CFG_MAX_WIDTH or 16 H_mb above CFG_MAX_HEIGHT, Y_STRIDE or C_STRIDE not a multiple of 16,
+   Y_STRIDE below CROP_X + CROP_W, and on a non-IDR frame while the channel has a sequence,
+   W_mb or H_mb different from the last IDR frame's; else ``NEED_IDR`` for a non-IDR frame while
+   CH_STATUS.NEED_IDR is 1; else ``SKIPPED_LATE`` for a B frame of a real-time channel with
+   CH_DL_POLICY.LATE_SKIP = 1 whose deadline has passed (DEADLINE - TICK negative); else OK.
+
+A failing descriptor completes at once through the completion record (``st_imm_*``): BYTE_COUNT
+0, SLICES 0, T_START = T_END = TICK, RING_END = CH_BS_WR_PTR; for BUS_ERROR, STAT0.CLIENT is
+DESC, RESP the fetch's response and ERR_ADDR the descriptor's address. Every code other than
+SKIPPED_LATE sets NEED_IDR. Nothing is dispatched and no tag is allocated for it.
+
+An OK descriptor, in the next cycles: the table entry (all FV_FTB fields, from the descriptor
+and the channel registers of that moment, doc/architecture.rst, frame-parameter table) is
+assembled, written into the free tag (``ft_wr_en``), its valid bit rises one cycle later, and
+``st_run_valid`` starts the run one cycle after that. The frame start also records per channel:
+frame_num of the frame (0 for IDR), frame_num of the next frame (+1 mod 256 after I and P
+frames), the last IDR frame's W_mb and H_mb (and NEED_IDR = 0) for an IDR frame, level_idc and
+chroma_qp_index_offset of the SPS and PPS in force (taken from CH_STREAM when the frame writes
+SPS and PPS), the slice height, rate-control mode and FME_ON of the frame for its resumptions.
+A resumption (a preempted frame) reads the same slot and writes a new entry with RUNR = 1,
+RUNY0 = the next group row, and the frame's saved values; it is not checked again.
+
+Pre-checks. While the sequencer is busy or no tag is free, the engine checks the fetched
+descriptors of the other candidates (lowest channel first, no tag, no table write): a failing
+descriptor completes at once as above; a passing one is marked and is not pre-checked again
+while it stays in its slot. A marked descriptor starts when the arbiter chooses it, and is
+checked again then (the late-skip test depends on the time). So a bad descriptor never waits
+for another channel's frame. Only a descriptor that has passed a pre-check (or a preempted
+frame) counts as waiting for the sequencer's run-end decision (below), so a failing descriptor
+never preempts a best-effort run.
+
+CH_CTRL.EN rising sets NEED_IDR and frame_num 0. A frame ending with any error code, and any
+immediate completion other than SKIPPED_LATE, sets NEED_IDR.
+
+Frame-parameter table (fv_sch_ftab)
+-----------------------------------
+
+FV_TAG_N (4) entries of FV_FTB_W bits in registers, with a valid bit and an abort bit each.
+An entry is written only while it is free (valid and pending bits low); its valid bit rises one
+cycle after the write, so every field is stable before any unit sees the entry valid, and the
+entry does not change while valid. Retirement (``ft_clr``, one tag per cycle) clears the valid and
+abort bits. ``sch_abort[t]`` is set for every valid tag of a frame that has an error cause and
+held until the tag retires. The lowest free tag is taken at run start.
+
+MB sequencer (fv_sch_seq)
+-------------------------
+
+The sequencer codes one run at a time; a run is one frame of a real-time channel, or the groups
+of a best-effort frame between two switch points. Per group (four MB rows, fewer at the bottom
+of the frame):
+
+1. Wait until the channel has as many free staging slots as the group has rows (CH_STG_SLOT_CNT
+   minus the slots assigned and not yet freed by ``nal_sch_free``), and, for a P or B frame
+   after the frame's first group, until the belt offset d16 of the previous group is final.
+   Then assign the rows' staging slots in turn (slot counter modulo CH_STG_SLOT_CNT) and arm
+   fv_sch_d16 with the group's first position and count limit (P and B frames).
+2. Compute the belt tops BT / 16 per list as doc/belt.rst gives (belt position: ``Y_s + d16 -
+   TOP_OFS`` clamped to ``-TOP_OFS .. max(-TOP_OFS, H_mb + TOP_OFS - ROWS)``, in MB rows) in three
+   registered steps, and send the group-start event (TAG, CH, FT, GY0, ROWS, BTOP, RUNF, FRMF).
+   In rows-in-turn order (sensor-node) every row is a segment: one event per row with RIT = 1,
+   RROW and that row's belt top, all with the group's d16.
+3. Walk the coding order (doc/architecture.rst, MB coding order): wavefront, step t = 0, 1, ...,
+   rows r = 0 .. R - 1, x = t - 2 r, positions outside the frame skipped; or rows in turn,
+   raster inside the group. Before the first MB of every row the sequencer sends the row QP
+   request (TAG, CH, FT, POS, MBY, FRM0, SLC0) and waits for rc's answer; the first MB of a
+   segment waits until its group-start event has been taken by rfc.
+4. Each MB header (FV_MBH) is registered, then pushed into three FIFOs, one per consumer
+   (src, rfc, nbr), when all three have room; each FIFO holds five headers (four entries and
+   the output register), so the consumers may drift apart by that much, and one MB per cycle
+   leaves at most.
+
+Header fields: POS counts from 0 at the frame's first MB in coding order (kept across
+preemption); the availability bits follow the slice (A: x > 0; B: the row above is in the slice;
+C: B and x < W_mb - 1; D: B and x > 0); DEPV = A or B; DEP is the position of A when A is
+available (A is always the latest coded of A, B and C in both orders), else of C when
+available, else of B; the flags are those of doc/interfaces.rst (QPD: x = 0 in a row that is not
+the slice's first); QP is the row's answer; STG the row's slot; BTOP the segment's belt tops.
+Slices: one row (every row starts a slice), one group (row 0 of every group) or the frame (row
+0 of the frame). SLC_LAST marks the last MB of the slice in coding order.
+
+Run end. A run ends after the frame's last MB. A best-effort run also ends after the last MB
+of a group when a real-time frame waits (its descriptor has passed a pre-check), or when its
+groups in this run reach the quantum and another best-effort frame waits (a pre-checked
+descriptor or a preempted frame): the frame is then *preempted*
+(CH_STATUS.PREEMPTED), its next group row and position are kept per channel, and it becomes a
+candidate for resumption. Real-time runs are never preempted. An aborted run (``sch_abort`` of
+its tag) ends with one more MB, flagged FRM_LAST, RUN_LAST, GRP_LAST and SLC_LAST, so that
+every unit sees the end of the run. The run end is reported to fv_sch_ret (``seq_end``, with
+"frame ended" for the last MB or an abort).
+
+Belt offsets (fv_sch_d16)
+-------------------------
+
+One accumulator per tag, armed at every group start of a P or B frame with the group's first
+position pos0 and the limit lim = pos0 + (MBs of the group) - FV_BELT_AVG_EXCL. Every motion
+report (``nbr_sch_mot``) of the tag with pos0 <= POS < lim whose MB is inter in its final form
+adds, per list X with predFlagLX = 1, the vertical MV of its top-left 4x4 block to s_X and 1 to
+n_X. The report with POS = lim - 1 (or the arm itself when lim <= pos0, giving d16 = 0)
+completes the group; a four-stage pipeline then forms q = number of k in 1..6 with
+abs(s) >= 32 n (2k - 1), which equals min(6, floor((abs(s) + 32 n) / (64 n))), and d16 = sign(s)
+q (0 when n = 0), and writes it with a valid flag into the channel's registers. The next arm
+of the channel clears the flag. d16 of a frame's group 0 is 0.
+
+Retirement, frame records, abort and errors (fv_sch_ret)
+--------------------------------------------------------
+
+Per tag: allocated at run start, with the run's channel; it retires in the cycle after the
+sequencer's run end and the three done reports (``dbf_sch_done``, ``nbr_sch_done``,
+``nal_sch_sdn`` with RLAST = 1) have all arrived, one tag per cycle; the table entry is freed.
+
+Per channel, a frame record: started (CH_STATUS.BUSY, which stays 1 until the completion
+record has been handed to the status write-back; CH_DESC_TAIL moves when that write's response
+returns), runs in flight, dispatch ended, first
+error cause, bus error details, T_START (the tick of the frame start, replaced by the tick of
+the frame's first MB accepted on the src stream), deadline, CH_BS_WR_PTR at the frame start,
+RING_END and SLICES (from the published slices), reference tiles (``rfc_sch_fill``, 256 bytes
+each, copied into CH_REF_BYTES at frame end). The frame completes when its dispatch has
+ended and no run of it is in flight; its completion record (code, bus error details,
+BYTE_COUNT = RING_END - start modulo CH_BS_SIZE, SLICES, T_START, T_END = TICK, RING_END, the
+deadline miss flag) goes to fv_sch_dma after two registered stages.
+
+First cause (only while the frame has none): a bus error report with TAGV = 1 of the channel
+(BUS_ERROR), ``vlc_sch_ovf`` of one of its tags (STAGING_OVERFLOW), a CH_ABORT write or a soft
+reset (ABORTED). A frame with a cause raises ``sch_abort`` for each of its valid tags; the MB
+sequencer ends the run (above), the units drain (doc/architecture.rst, error handling by
+draining), and the frame completes with that code once its runs have retired. A preempted
+frame with a cause is dropped: its dispatch ends without a resumption.
+
+CH_ABORT: the register file clears CH_CTRL.EN; the channel's frame in flight (if any) gets the
+cause ABORTED. ABORT_DONE is raised when the channel has no frame started, no completion record
+and no status write queued, and the start engine is not working on it; the register file then
+clears CH_ABORT.ABORT. The fetched descriptor of the disabled channel is dropped (above).
+
+Error capture (CH_ERR_ADDR_*, CH_ERR_INFO): every ``mem_sch_err`` report of a channel whose
+VALID is 0 is recorded (address, client, response, direction) and sets VALID, whatever its
+TAGV; a CH_ERR_INFO write with VALID = 1 clears it. The capture registers reset to 0. A bus
+error report on the DESC client (TAGV = 0) is captured only: a failing descriptor read already
+completes its descriptor with BUS_ERROR through the slot (above), and a failing status write
+has no frame left to abort.
+
+Also held here: CH_BS_WR_PTR (takes WPTR of every published slice, ``nal_sch_sdn`` with ABT = 0;
+cleared by a CH_BS_SIZE write), CH_STATUS.RING_STALL (set by ``nal_sch_stall``, cleared by the
+next published slice), and the SLICE_DONE and RING_STALL causes, raised one cycle after the
+state they report.
+
+Interrupt causes (fv_sch_ev)
+----------------------------
+
+Four sources (status write-back, abort completion, slice done, ring stall) add causes to a
+pending set per channel; the sets are offered in round-robin order over the channels, one record
+(channel and 6-bit cause set) at a time, on ``sch_irq_ev``. A cause raised again before its
+record is taken merges into the set. Each source raises its cause after the state it reports is
+visible on ``sch_stat_*``.
+
+Frame ordering
+--------------
+
+The frames of one channel are started one at a time: a channel is a new-frame candidate only
+when its previous frame has completed and its status area has been written (write response
+returned). A frame completes only after its runs have retired, that is after dbf has reported
+every tile write's response and nbr every colocated write's response. So a P or B frame, whose
+references are earlier frames of its channel, starts only after every write of its reference
+frames has its response, and a B frame reads colocated data only after those writes are
+acknowledged (doc/architecture.rst, ordering rules). Frames of different channels overlap in the
+pipeline: the sequencer starts the next run as soon as it has issued the last MB of the previous
+one.
+
+Context state
+-------------
+
+The context record of doc/formats.rst (context RAM) is held as per-channel registers of the
+modules that use it, not as one RAM: DESC_IDX is CH_DESC_TAIL (fv_sch_dma); ACTIVE the frame
+record (fv_sch_ret); NEED_IDR, FRAME_NUM, WMB_M1, HMB_M1 and FME_ON (with the slice height and
+rate-control mode of the frame in progress) in fv_sch_start; NEXT_ROW, the next position, STG_WR
+and STG_USED in fv_sch_seq; D16_L0 and D16_L1 in fv_sch_d16; T_START in fv_sch_ret. The RC_*
+fields belong to rc and the PK_* fields to nal (doc/interfaces.rst, rate control; the packer
+fields of doc/formats.rst). POC is taken from every descriptor and not kept. SLICE_IDX, SEQ_OK,
+STG_RD and STG_SEQ are not held in sched (the slice table and the staging row sequence belong
+to nal and vlc, which are not connected at the top level yet). CH_CTRL.EN rising resets
+NEED_IDR (to 1), frame_num, the staging slot counters and CH_DL_MISS.
+
+Operation without the pipeline units
+------------------------------------
+
+In this revision fv_venc instantiates the register file, the command processor and the memory
+port; the pipeline units (src, rfc, ime, fme, md, tq/mc, nbr, dbf, vlc/nal, rc) are not
+connected, and their inputs to sch are held idle: ready 0 on the MB command streams, the
+group-start events and the row QP requests; no QP answer, no motion, done, overflow, slice or
+fill report. Then the command processor does the following, and nothing else:
+
+* descriptors are fetched on client desc for every enabled channel whose doorbell is ahead of
+  its TAIL;
+* failing descriptors (BUS_ERROR on the fetch, BAD_DESCRIPTOR, NEED_IDR, SKIPPED_LATE) complete
+  with their status area written, TAIL advanced, CH_STATUS.LAST_* updated and FRAME_ERR (or
+  FRAME_DONE for SKIPPED_LATE) and DESC_EMPTY raised, also while another channel's frame waits
+  (pre-checks);
+* bus errors are captured in CH_ERR_*;
+* the first valid descriptor starts a frame: its table entry becomes valid, CH_STATUS.BUSY is
+  1, the sequencer waits for staging slots and then offers the group-start event and the first
+  row QP request, which are never taken. The frame never completes: its status area is not
+  written, TAIL stays, no FRAME_DONE is raised, GSTATUS.IDLE stays 0. Valid descriptors of the
+  same or other channels wait behind it (fetched, and pre-checked);
+* CH_ABORT of a channel without a started frame completes at once (ABORT_DONE); CH_ABORT of the
+  channel with the started frame sets its cause ABORTED and ``sch_abort`` of its tag, but the
+  drain needs the pipeline (the row QP request and group-start event stay offered), so the
+  frame does not complete and ABORT_DONE is not raised. Soft reset or a hard reset clears it.
+
+Latencies (core cycles)
+-----------------------
+
+* doorbell (HEAD copy changed) to the descriptor read request: 1 (the AR register);
+* last descriptor beat to slot full: 1; slot full to the start engine's choice: up to 5 (the
+  arbiter's candidate registers and comparator tree);
+* choice to table write: 1 + beats read (6 at 128 bits, 12 at 64 bits) + 4; the entry's valid
+  bit rises two cycles after the write, in the cycle of the run start;
+* run start to the first group-start event: about 5 (slot wait, belt top steps); to the first
+  row QP request one more; QP answer to the first MB command on the streams: about 3 (header
+  register, FIFO); then one MB per cycle at most, each row start waiting for its QP answer;
+* failing descriptor: choice to completion record 1 + beats + 4, record to AW request 2, write
+  response to TAIL 1, to the interrupt record about 3 more;
+* last done report of a frame's last run to its status write request: about 5.
+
+These figures come from the RTL structure; none is measured by a test yet.
+
+Verification
+------------
+
+The bound checker ``dv/assert/sched/fv_sch_chk.sv`` (bound to fv_sch_cmd by fv_sch_bind.sv)
+asserts the stream rules of every stream the command processor drives, the frame-parameter
+table rules, the MB command order and flags on each stream, the group-start event before its
+segment's MBs, at most one row QP request open, the staging slot count, the descriptor client's
+burst shapes and the interrupt records; a run starts only on an idle sequencer, a pre-check
+never starts one, and a completion record is made only for a channel whose slot is full. Run so
+far: Verilator -Wall and slang lint of both configurations, the Yosys elaboration check, the
+reset tests of both configurations (``dv/tests.list``), and the top-level descriptor-ring test
+of ``dv/tests`` (every descriptor check, NEED_IDR, fetch errors, error capture, a started
+frame), run by hand with this checker bound. The MB sequencer's streams, preemption,
+retirement, d16 and the completion of a frame that ran are not exercised by any test of
+``dv/tests.list``, because no unit takes an MB command at the top level yet.
