@@ -2,14 +2,18 @@
 // Sequence: all three resets asserted at time zero (the DUT starts from random state); each is
 // released at its own random time, off the clock edges; after the synchronizers settle every
 // output must be known and idle (no AXI request valid, irq low) for IdleCycles core cycles while
-// the AXI ready inputs and response payloads toggle at random. Then an APB read and an APB write
-// of an unmapped address must each complete within ApbTimeout PCLK cycles with PSLVERR, and the
-// outputs must stay idle. The outputs are also checked while the resets are asserted.
-// A watchdog on core_clk ends the test as failed if it has not finished in time.
+// the AXI ready inputs and response payloads toggle at random. Then every register of the map
+// (global block and every channel) is read and must complete within ApbTimeout PCLK cycles
+// without PSLVERR and with its reset value (fv_venc_reg_model, from the register description
+// sw/regs/fv_venc_regs.csv and the configuration; TIMER runs and is only read); a read and a
+// write of unmapped addresses must complete with PSLVERR. The outputs stay idle throughout,
+// and are also checked while the resets are asserted. The "known" checks (no X or Z) can fail
+// only in a four-state simulator; Verilator is two-state and starts from random values instead.
+// A watchdog on core_clk ends the test as failed if it has not finished.
 // The test prints 'TEST PASSED <name>' or 'TEST FAILED <name>: ...' as its last line.
 class fv_venc_reset_test;
 
-  localparam int unsigned WatchdogCycles = 20000;  // core cycles before the test is a hang
+  localparam int unsigned WatchdogCycles = 200000;  // core cycles before the test is a hang
   localparam int unsigned IdleCycles = 400;  // core cycles checked idle after reset
   localparam int unsigned ApbTimeout = 16;  // PCLK cycles for PREADY in the access phase
   localparam int unsigned SyncCycles = 8;  // PCLK cycles for every reset synchronizer
@@ -19,6 +23,8 @@ class fv_venc_reset_test;
   localparam logic [31:0] UnmappedAddr[NumUnmapped] = '{32'h0000_1000, 32'h0000_FFFC};
 
   virtual tb_fv_venc_if vif;
+  fv_venc_top_cfg       cfg;
+  fv_venc_reg_model     rm;
   string                name;
   int unsigned          errors;
   bit                   randomize_ready;
@@ -29,6 +35,8 @@ class fv_venc_reset_test;
     this.vif    = vif;
     this.name   = name;
     this.errors = 0;
+    cfg         = new();
+    rm          = new(cfg);
   endfunction
 
   // Record a failed check; the first few are printed.
@@ -152,6 +160,28 @@ class fv_venc_reset_test;
     vif.PENABLE <= 1'b0;
   endtask
 
+  // Every register of the map reads its reset value without PSLVERR.
+  task automatic apb_reset_value_checks();
+    foreach (rm.regs[i]) begin
+      fv_venc_reg_model::reg_t r = rm.regs[i];
+      for (int unsigned ch = 0; ch < (r.chan ? cfg.num_ch : 1); ch++) begin
+        logic  [31:0] a = rm.addr(r, ch);
+        logic  [31:0] expv = rm.reset_value(r, a);
+        bit           slverr;
+        bit           timeout;
+        logic  [31:0] rdata;
+        string        where = $sformatf("APB read of %s at 0x%08h", r.name, a);
+        if (r.chan) where = $sformatf("APB read of %s[%0d] at 0x%08h", r.name, ch, a);
+        apb_access(1'b0, a, 32'd0, slverr, rdata, timeout);
+        if (timeout) fail({where, ": no PREADY"});
+        else if (slverr) fail({where, ": completed with PSLVERR"});
+        else if ($isunknown(rdata)) fail({where, ": PRDATA not known"});
+        else if (r.name != "TIMER" && rdata !== expv)
+          fail($sformatf("%s: reset value 0x%08h, expected 0x%08h", where, rdata, expv));
+      end
+    end
+  endtask
+
   task automatic apb_unmapped_checks();
     bit           slverr;
     bit           timeout;
@@ -172,6 +202,7 @@ class fv_venc_reset_test;
 
   task automatic run();
     $display("%s: starting", name);
+    foreach (rm.msgs[i]) fail({"register map: ", rm.msgs[i]});
     randomize_ready = 1'b0;
     monitor_idle    = 1'b0;
     fork
@@ -185,6 +216,7 @@ class fv_venc_reset_test;
     monitor_idle    = 1'b1;
     wait_core_cycles(IdleCycles);
     phase = "during APB accesses";
+    apb_reset_value_checks();
     apb_unmapped_checks();
     phase = "after APB accesses";
     wait_core_cycles(IdleCycles / 4);

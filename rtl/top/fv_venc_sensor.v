@@ -1,5 +1,6 @@
 // Fulmar-VENC, sensor-node configuration: fv_venc with the constants of fv_cfg_sensor.vh.
-// Ports, latency and handshakes are those of fv_venc; this wrapper adds no logic.
+// Ports, latency and handshakes are those of fv_venc; this wrapper adds no logic. The memory
+// port's buffer sizes are doc/mem.rst's for this configuration.
 module fv_venc_sensor (
   // Core clock domain
   core_clk,
@@ -143,30 +144,34 @@ module fv_venc_sensor (
   output wire PSLVERR;
 
   fv_venc #(
-    .NUM_CH          (CFG_NUM_CH),
-    .MAX_WIDTH       (CFG_MAX_WIDTH),
-    .MAX_HEIGHT      (CFG_MAX_HEIGHT),
-    .P_SR_X          (CFG_P_SR_X),
-    .P_SR_Y          (CFG_P_SR_Y),
-    .B_SR_X          (CFG_B_SR_X),
-    .B_SR_Y          (CFG_B_SR_Y),
-    .IME_CAND        (CFG_IME_CAND),
-    .RFC_BANKS       (CFG_RFC_BANKS),
-    .BELT_BYTES      (CFG_BELT_BYTES),
-    .P_BELT_ROWS     (CFG_P_BELT_ROWS),
-    .P_BELT_COLS     (CFG_P_BELT_COLS),
-    .B_BELT_ROWS     (CFG_B_BELT_ROWS),
-    .B_BELT_COLS     (CFG_B_BELT_COLS),
-    .GROUP_ROWS      (CFG_GROUP_ROWS),
-    .GROUP_SKEW      (CFG_GROUP_SKEW),
-    .ROWS_IN_TURN    (CFG_ROWS_IN_TURN),
-    .AXI_DATA_W      (CFG_AXI_DATA_W),
-    .AXI_ADDR_W      (CFG_AXI_ADDR_W),
-    .AXI_ID_W        (CFG_AXI_ID_W),
-    .MAX_RD_OUT      (CFG_MAX_RD_OUT),
-    .MAX_WR_OUT      (CFG_MAX_WR_OUT),
-    .FRAMES_IN_FLIGHT(CFG_FRAMES_IN_FLIGHT),
-    .APB_ADDR_W      (ApbAddrW)
+    .NUM_CH             (CFG_NUM_CH),
+    .MAX_WIDTH          (CFG_MAX_WIDTH),
+    .MAX_HEIGHT         (CFG_MAX_HEIGHT),
+    .P_SR_X             (CFG_P_SR_X),
+    .P_SR_Y             (CFG_P_SR_Y),
+    .B_SR_X             (CFG_B_SR_X),
+    .B_SR_Y             (CFG_B_SR_Y),
+    .IME_CAND           (CFG_IME_CAND),
+    .RFC_BANKS          (CFG_RFC_BANKS),
+    .BELT_BYTES         (CFG_BELT_BYTES),
+    .P_BELT_ROWS        (CFG_P_BELT_ROWS),
+    .P_BELT_COLS        (CFG_P_BELT_COLS),
+    .B_BELT_ROWS        (CFG_B_BELT_ROWS),
+    .B_BELT_COLS        (CFG_B_BELT_COLS),
+    .GROUP_ROWS         (CFG_GROUP_ROWS),
+    .GROUP_SKEW         (CFG_GROUP_SKEW),
+    .ROWS_IN_TURN       (CFG_ROWS_IN_TURN),
+    .AXI_DATA_W         (CFG_AXI_DATA_W),
+    .AXI_ADDR_W         (CFG_AXI_ADDR_W),
+    .AXI_ID_W           (CFG_AXI_ID_W),
+    .MAX_RD_OUT         (CFG_MAX_RD_OUT),
+    .MAX_WR_OUT         (CFG_MAX_WR_OUT),
+    .FRAMES_IN_FLIGHT   (CFG_FRAMES_IN_FLIGHT),
+    .FME_EN             (CFG_FME_EN),
+    .APB_ADDR_W         (ApbAddrW),
+    .MEM_RBUF_SRC_BEATS (32),
+    .MEM_RBUF_FILL_BEATS(32),
+    .MEM_ORD_DEPTH      (4)
   ) u_venc (
     .core_clk     (core_clk),
     .core_rst_n   (core_rst_n),
