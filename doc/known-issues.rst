@@ -8,17 +8,31 @@ checks not yet run, one line and a reason each. A release has none of the first 
 Units not yet built or not yet at the top level
 ===============================================
 
+At the top level: the register file, its crossing and the interrupt, the command processor
+(sched) and the memory port (mem). APB accesses work as doc/registers.rst states; descriptors
+are fetched, checked and completed with their status when they fail a check; a valid frame
+starts, waits for the pipeline units and never completes (doc/sched.rst, operation without the
+pipeline units).
+
 Built but not yet instantiated in ``fv_venc``: tq (transform, quantization, reconstruction
 datapath; unit tests ``fv_tq_blk4``, ``fv_tq_mb``), ec (CAVLC coder, NAL header, emulation
 prevention and ring blocks; unit test ``fv_vlc_res`` of the residual coder; the packer's top is
-not built), mem (memory port; its unit testbench is not registered yet), src (source fetch and
-subsampler; no unit test yet), rc (rate control; no unit test yet), and the register file, its
-crossing and the interrupt block of sched. Until the pipeline exists
-``fv_venc`` holds its outputs idle: no AXI request, every APB access ends with ``PSLVERR``,
-``irq`` low.
+not built), src (source fetch and subsampler; no unit test yet), rc (rate control; no unit test
+yet). The memory port's unit testbench is not registered yet.
 
-- sched: the command processor (descriptor fetch and validation, frame-parameter table, MB
-  sequencer, channel choice, frame retirement) is not built yet.
+- sched: without the pipeline units a CH_ABORT of a started frame does not complete
+  (ABORT_DONE is not raised: the row QP request and the group-start event stay offered and
+  cannot be withdrawn); a soft or hard reset clears it.
+- sched: the MB sequencer, preemption, the belt offsets, retirement and frame completion have no
+  test in dv/tests.list; they need the pipeline units or a unit testbench of the command
+  processor.
+- sched: frames of one channel do not overlap in the pipeline: the next frame of a channel
+  starts after the previous frame's status write response (the reference ordering), which
+  loses the pipeline drain at each frame boundary of a single channel.
+- sched: the context record is held as per-channel registers, not a RAM; SLICE_IDX, SEQ_OK,
+  STG_RD and STG_SEQ are not held (they belong to nal and vlc, not yet at the top level).
+- sched: CH_STATUS.BUSY can read 0 for a few cycles before CH_DESC_TAIL advances at the end of a
+  status write.
 - refc (sliding reference cache): not built yet.
 - ime (coarse integer search): not built yet.
 - fme (refinement and fractional search): not built yet.
@@ -58,7 +72,7 @@ Weaknesses
   ``CH_CTRL.EN`` rises; the signal is specified but not driven until sched's command processor
   is wired (doc/ec.rst).
 - Soft reset: the drain with all write strobes low (doc/registers.rst, soft reset) is not built.
-- ``CH_REF_BYTES``: the register exists, but nothing counts into it yet.
+- ``CH_REF_BYTES``: counted from the fill reports of rfc, which nothing drives yet.
 - Reference model: its staging-slot image follows an earlier revision of doc/formats.rst in
   places; the scoreboard compares byte streams and reconstructions only, not staging slots.
 - Sensor-node: coding rows in turn makes every P and B MB wait for its left neighbor's mode

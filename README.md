@@ -44,9 +44,9 @@ The block is being built unit by unit; this list says what exists and runs today
 |---|---|
 | Specification (`doc/`) | architecture, interfaces, memory formats, belt geometry, algorithms, register map, integration, test plan |
 | Common cells (`rtl/common`) | FIFOs, synchronizers, arbiter, skid buffer, credit counter, RAM and clock-gate wrappers with ASAP7 mapping; unit tests and bound checkers |
-| Top level (`rtl/top`) | `fv_venc` with its final ports and the two configuration wrappers |
+| Top level (`rtl/top`) | `fv_venc` with its final ports and the two configuration wrappers; the register file, the command processor and the memory port are connected: registers, interrupts, descriptor fetch and checks work |
 | Units with unit tests against the reference model | tq (transform, quantization, reconstruction), the CAVLC residual coder of ec |
-| Units built, unit tests not yet registered | see `doc/known-issues.rst` |
+| Units built, not yet at the top level | tq, ec (CAVLC coder, NAL building blocks), src (source fetch), rc (rate control); see `doc/known-issues.rst` |
 | Reference model (`dv/model`) | whole-encoder C++ model (I, P, B), standalone encoder checked by ffmpeg decoding, DPI-C layer |
 | Verification environment (`dv/agents`, `dv/env`) | AXI4 slave memory model, APB4 agent, protocol checkers, frame producer, moving textures, scoreboard, covergroups, each with self-tests that show they fail on a wrong input |
 | Software (`sw/`) | register header and a small driver, generated from `sw/regs/fv_venc_regs.csv` |
