@@ -388,8 +388,10 @@ Offset  Size    Content
 112     16      reserved
 ======  ======  =============================================================================
 
-The pixels are those after the MB's own deblocking and before the top-edge filtering of the
-MB below; the tiles in memory hold the same values at that point.
+The pixels are those after every filtering of the run (the MB's own edges and its right
+neighbor's left edge) and before the top-edge filtering of the MB below. At that point the tiles
+of those MBs hold rows 0..11 (CbCr rows 0..5); rows 12..15 (6, 7) are in the save area only and
+are written by the resumed run.
 
 Deblocking data word (bit positions in the 128-bit little-endian word at offset 96):
 

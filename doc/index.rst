@@ -37,6 +37,8 @@ written. Written so far:
 - ``sched_regs.rst``: the register file of sched, its clock-domain crossing and the interrupt
 - ``mem.rst``: the memory port
 - ``src.rst``: source fetch and subsampler
+- ``refc.rst``: sliding reference cache
 - ``tq.rst``: transform, quantization and reconstruction
 - ``ec.rst``: CAVLC coder, NAL header, emulation prevention and ring blocks
+- ``dbf.rst``: deblocking filter
 - ``rc.rst``: rate control

@@ -464,6 +464,10 @@ Lease interface
      - mc -> rfc
      - event: release after the MB's last luma MC read has returned (TAG, POS); for an
        intra MB of a P or B frame, when reconstruction starts
+   * - ``rfc_sch_fill_valid``, ``rfc_sch_fill_tag``
+     - 1, FV_TAG_W
+     - rfc -> sch
+     - event: one 256-byte reference tile read issued for the frame of the tag (CH_REF_BYTES)
 
 A lease covers, in every belt the frame type uses (P: one; B: L0 and L1), the FT = 2K + 1
 tile columns MBX - K .. MBX + K of the MB's belt segment (K = FV_BELT_P_K or FV_BELT_B_K,
@@ -471,8 +475,9 @@ doc/belt.rst), all belt rows, and the subsampled-store words of the same columns
 clamp keeps every read of the MB inside it. MBs of I frames take no lease and send no
 release; every MB of a P or B frame, intra or not, does.
 
-rfc raises ``lease_ready`` for the acquire only when (1) the acquire is for the oldest MB
-command rfc has received without a lease (checked by TAG and POS: acquires are in coding order),
+rfc raises ``lease_ready`` for the acquire only when (1) rfc grants the oldest MB command it
+has received without a lease (``lease_ready`` does not depend on the acquire's data; ime sends
+acquires in coding order, and the bound checker asserts that TAG and POS match),
 (2) the entry rule of doc/belt.rst holds (R > MBX + K: every lease column is complete), and (3)
 fewer than FV_LEASE_DEPTH (16) leases are held. The handshake is the grant; ime starts the
 search after it. Leases are released in coding order; rfc's fill engine never writes a column
@@ -685,10 +690,12 @@ buffer holds the unfiltered reconstruction. tq sends each MB to vlc and dbf inde
 Deblocking to the memory port (tile writes, save and restore)
 -------------------------------------------------------------
 
-dbf writes each MB's final filtered luma tile (256 bytes, FV_TILE_Y_BEATS beats, at
-RECY + 256 x (MBY x W + MBX)) and CbCr tile (128 bytes, FV_TILE_C_BEATS beats, at RECC +
-128 x (MBY x W + MBX)) through client RECW, once per frame each, when no later edge filtering
-can change it (doc/dbf.rst fixes the lag; doc/formats.rst the tile layout). When the frame has
+dbf writes each MB's filtered luma tile (256 bytes at RECY + 256 x (MBY x W + MBX)) and CbCr
+tile (128 bytes at RECC + 128 x (MBY x W + MBX)) through client RECW, every byte once per frame,
+when no later edge filtering can change it: in one burst (FV_TILE_Y_BEATS, FV_TILE_C_BEATS
+beats) when no MB below filters across the MB's bottom edge, otherwise in two, rows 0..11
+(CbCr 0..5) once the MB's right neighbor is filtered and rows 12..15 (CbCr 6, 7) once the MB
+below is (doc/dbf.rst fixes the order and the lag; doc/formats.rst the tile layout). When the frame has
 DIDC = 0, at the last MB of a run that does not end the frame (FV_MBF_RUN_LAST without
 FV_MBF_FRM_LAST) dbf saves the bottom-row state of every MB column to DBSV through client
 DBSV, and before the first MB row of a run with FV_FTB_RUNR = 1 is deblocked it restores it
