@@ -104,7 +104,8 @@ module fv_mem_chk #(
 
   // Burst fits below the next 4 KB boundary and starts on a beat.
   function automatic bit burst_ok(logic [ADDR_W-1:0] addr, int unsigned len);
-    return (addr % BEAT_B == 0) && ((addr % 4096) + (len + 1) * BEAT_B <= 4096);
+    longint unsigned a = longint'(addr);
+    return (a % longint'(BEAT_B) == 0) && ((a % 4096) + (longint'(len) + 1) * longint'(BEAT_B) <= 4096);
   endfunction
 
   for (genvar i = 0; i < NCLI; i++) begin : g_cli
@@ -151,7 +152,7 @@ module fv_mem_chk #(
       a_ar_cli :
       assert property (ar_valid[i] |-> int'(arq[CLI_LSB+:CLI_W]) == i);
       a_ar_4k :
-      assert property (ar_valid[i] |-> burst_ok(arq[ADDR_W-1:0], arq[ADDR_W+:LEN_W]));
+      assert property (ar_valid[i] |-> burst_ok(arq[ADDR_W-1:0], int'(arq[ADDR_W+:LEN_W])));
       a_r_known :
       assert property (!$isunknown({r_valid[i], r_ready[i]}));
       a_r_hold :
@@ -174,7 +175,7 @@ module fv_mem_chk #(
               rd_beat++;
             end
           end
-          if (ar_valid[i] && ar_ready[i]) rd_len_q.push_back(arq[ADDR_W+:LEN_W]);
+          if (ar_valid[i] && ar_ready[i]) rd_len_q.push_back(int'(arq[ADDR_W+:LEN_W]));
         end
       end
     end
@@ -187,7 +188,7 @@ module fv_mem_chk #(
       a_aw_cli :
       assert property (aw_valid[i] |-> int'(awq[CLI_LSB+:CLI_W]) == i);
       a_aw_4k :
-      assert property (aw_valid[i] |-> burst_ok(awq[ADDR_W-1:0], awq[ADDR_W+:LEN_W]));
+      assert property (aw_valid[i] |-> burst_ok(awq[ADDR_W-1:0], int'(awq[ADDR_W+:LEN_W])));
       a_w_known :
       assert property (!$isunknown({w_valid[i], w_ready[i]}));
       a_w_hold :
@@ -288,7 +289,7 @@ module fv_mem_chk #(
         end
       end
       if (m_axi_arvalid && m_axi_arready) begin
-        ax_rlen[int'(m_axi_arid)].push_back(m_axi_arlen);
+        ax_rlen[int'(m_axi_arid)].push_back(int'(m_axi_arlen));
         if (!ax_rbeat.exists(int'(m_axi_arid))) ax_rbeat[int'(m_axi_arid)] = 0;
       end
       ax_rd_out = ax_rd_out + int'(m_axi_arvalid && m_axi_arready) -
@@ -324,13 +325,13 @@ module fv_mem_chk #(
   assert property (@(posedge axi_clk) disable iff (!axi_rst_n)
     m_axi_arvalid |-> int'(m_axi_arsize) == SIZE && m_axi_arburst == 2'b01 &&
     m_axi_arlen < (1 << LEN_W) && burst_ok(
-    m_axi_araddr, m_axi_arlen
+    m_axi_araddr, int'(m_axi_arlen)
   ));
   a_ax_aw_burst :
   assert property (@(posedge axi_clk) disable iff (!axi_rst_n)
     m_axi_awvalid |-> int'(m_axi_awsize) == SIZE && m_axi_awburst == 2'b01 &&
     m_axi_awlen < (1 << LEN_W) && burst_ok(
-    m_axi_awaddr, m_axi_awlen
+    m_axi_awaddr, int'(m_axi_awlen)
   ));
   a_ax_rd_out :
   assert property (@(posedge axi_clk) disable iff (!axi_rst_n)
