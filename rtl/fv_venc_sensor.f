@@ -38,5 +38,13 @@ rtl/mem/fv_mem_core.v
 rtl/mem/fv_mem_axi.v
 rtl/mem/fv_mem_xing.v
 rtl/mem/fv_mem_port.v
+rtl/src/fv_src_setup.v
+rtl/src/fv_src_req.v
+rtl/src/fv_src_asm.v
+rtl/src/fv_src_sub.v
+rtl/src/fv_src.v
+rtl/rc/fv_rc_mul.v
+rtl/rc/fv_rc_sizeq.v
+rtl/rc/fv_rc.v
 rtl/top/fv_venc.v
 rtl/top/fv_venc_sensor.v

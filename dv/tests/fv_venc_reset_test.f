@@ -22,6 +22,10 @@ dv/assert/sched/fv_sch_regs_chk.sv
 dv/assert/sched/fv_sch_regs_bind.sv
 dv/assert/sched/fv_sch_chk.sv
 dv/assert/sched/fv_sch_bind.sv
+dv/assert/src/fv_src_chk.sv
+dv/assert/src/fv_src_bind.sv
+dv/assert/rc/fv_rc_chk.sv
+dv/assert/rc/fv_rc_bind.sv
 dv/agents/apb/fv_regs_pkg.sv
 dv/tests/tb_fv_venc_if.sv
 dv/tests/fv_venc_top_cfg.sv

@@ -6,12 +6,13 @@
 // synchronizers for scan. Parameters carry the configuration constants (CFG_* without the
 // prefix) and are checked at elaboration.
 // Built and connected: the channel scheduler (fv_sch_regs: APB4 register file, crossing and
-// interrupt; fv_sch_cmd: command processor) and the memory port (fv_mem_port, client desc used).
-// Not instantiated: src, refc, ime, fme, md, tq, nbr, dbf, ec, rc (tq and ec are built but take
-// their inputs from units not yet built). Their inputs from sch and mem are held idle: ready 0
-// on MB commands, group-start events and row QP requests, valid 0 on every report and on their
-// memory-port clients (r_ready 0). A frame that passes the descriptor checks therefore waits for
-// its first row QP and never completes (doc/sched.rst, operation without the pipeline units).
+// interrupt; fv_sch_cmd: command processor), the memory port (fv_mem_port), source fetch
+// (fv_src) and rate control (fv_rc). Not instantiated: refc, ime, fme, md, tq, nbr, dbf, ec
+// (tq and ec are built but take their inputs from units not yet built). Their inputs from sch
+// and mem are held idle: ready 0 on MB commands and group-start events, valid 0 on every report
+// and on their memory-port clients (r_ready 0). A frame that passes the descriptor checks
+// therefore gets its first row QP, waits for the group-start event and never completes
+// (doc/sched.rst, operation without the pipeline units).
 // Handshakes: AXI4 and APB4 as their specifications define them (doc/registers.rst: PSLVERR
 // for unmapped addresses and the register map's rules).
 // Latency: APB accesses of core registers 4 to 6 wait states (doc/sched_regs.rst); descriptor
@@ -987,17 +988,135 @@ module fv_venc #(
     .m_axi_rready       (m_axi_rready)
   );
 
+
+  // ---------------------------------------------------------------------------------------------
+  // Source fetch and subsampler (stage 1). Its consumers ime and rfn are not built yet: the
+  // subsampled MB waits (ready 0) and no slot is read or released.
+  // ---------------------------------------------------------------------------------------------
+  wire                     src_ime_mb_valid;
+  wire                     src_ime_mb_ready;
+  wire [   FV_SUBMB_W-1:0] src_ime_mb_data;
+  wire                     src_rfn_rd_en;
+  wire [FV_SRC_SLOT_W-1:0] src_rfn_rd_slot;
+  wire [   FV_SRCW_AW-1:0] src_rfn_rd_addr;
+  wire [     FV_BUF_W-1:0] src_rfn_rd_data;
+  wire                     src_rfn_rel_valid;
+  wire [FV_SRC_SLOT_W-1:0] src_rfn_rel_slot;
+
+  fv_src #(
+    .NUM_CH          (NUM_CH),
+    .MAX_WIDTH       (MAX_WIDTH),
+    .MAX_HEIGHT      (MAX_HEIGHT),
+    .P_SR_X          (P_SR_X),
+    .P_SR_Y          (P_SR_Y),
+    .B_SR_X          (B_SR_X),
+    .B_SR_Y          (B_SR_Y),
+    .IME_CAND        (IME_CAND),
+    .RFC_BANKS       (RFC_BANKS),
+    .BELT_BYTES      (BELT_BYTES),
+    .P_BELT_ROWS     (P_BELT_ROWS),
+    .P_BELT_COLS     (P_BELT_COLS),
+    .B_BELT_ROWS     (B_BELT_ROWS),
+    .B_BELT_COLS     (B_BELT_COLS),
+    .GROUP_ROWS      (GROUP_ROWS),
+    .GROUP_SKEW      (GROUP_SKEW),
+    .ROWS_IN_TURN    (ROWS_IN_TURN),
+    .AXI_DATA_W      (AXI_DATA_W),
+    .AXI_ADDR_W      (AXI_ADDR_W),
+    .AXI_ID_W        (AXI_ID_W),
+    .MAX_RD_OUT      (MAX_RD_OUT),
+    .MAX_WR_OUT      (MAX_WR_OUT),
+    .FRAMES_IN_FLIGHT(FRAMES_IN_FLIGHT)
+  ) u_src (
+    .clk              (core_clk),
+    .rst_n            (top_unit_rst_n),
+    .sch_ftab         (sch_ftab),
+    .sch_ftab_vld     (sch_ftab_vld),
+    .sch_src_mbc_valid(sch_src_mbc_valid),
+    .sch_src_mbc_ready(sch_src_mbc_ready),
+    .sch_src_mbc_data (sch_src_mbc_data),
+    .src_mem_ar_valid (src_mem_ar_valid),
+    .src_mem_ar_ready (src_mem_ar_ready),
+    .src_mem_ar_data  (src_mem_ar_data),
+    .mem_src_r_valid  (mem_src_r_valid),
+    .mem_src_r_ready  (mem_src_r_ready),
+    .mem_src_r_data   (mem_src_r_data),
+    .mem_src_r_last   (mem_src_r_last),
+    .mem_src_r_resp   (mem_src_r_resp),
+    .src_ime_mb_valid (src_ime_mb_valid),
+    .src_ime_mb_ready (src_ime_mb_ready),
+    .src_ime_mb_data  (src_ime_mb_data),
+    .src_rfn_rd_en    (src_rfn_rd_en),
+    .src_rfn_rd_slot  (src_rfn_rd_slot),
+    .src_rfn_rd_addr  (src_rfn_rd_addr),
+    .src_rfn_rd_data  (src_rfn_rd_data),
+    .src_rfn_rel_valid(src_rfn_rel_valid),
+    .src_rfn_rel_slot (src_rfn_rel_slot)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Rate control. Its size reports come from vlc, which is not connected yet: no size arrives,
+  // so rows whose K rule needs earlier sizes wait (doc/rc.rst).
+  // ---------------------------------------------------------------------------------------------
+  wire                vlc_rc_sz_valid;
+  wire [FV_RCS_W-1:0] vlc_rc_sz_data;
+
+  fv_rc #(
+    .NUM_CH          (NUM_CH),
+    .MAX_WIDTH       (MAX_WIDTH),
+    .MAX_HEIGHT      (MAX_HEIGHT),
+    .P_SR_X          (P_SR_X),
+    .P_SR_Y          (P_SR_Y),
+    .B_SR_X          (B_SR_X),
+    .B_SR_Y          (B_SR_Y),
+    .IME_CAND        (IME_CAND),
+    .RFC_BANKS       (RFC_BANKS),
+    .BELT_BYTES      (BELT_BYTES),
+    .P_BELT_ROWS     (P_BELT_ROWS),
+    .P_BELT_COLS     (P_BELT_COLS),
+    .B_BELT_ROWS     (B_BELT_ROWS),
+    .B_BELT_COLS     (B_BELT_COLS),
+    .GROUP_ROWS      (GROUP_ROWS),
+    .GROUP_SKEW      (GROUP_SKEW),
+    .ROWS_IN_TURN    (ROWS_IN_TURN),
+    .AXI_DATA_W      (AXI_DATA_W),
+    .AXI_ADDR_W      (AXI_ADDR_W),
+    .AXI_ID_W        (AXI_ID_W),
+    .MAX_RD_OUT      (MAX_RD_OUT),
+    .MAX_WR_OUT      (MAX_WR_OUT),
+    .FRAMES_IN_FLIGHT(FRAMES_IN_FLIGHT)
+  ) u_rc (
+    .clk               (core_clk),
+    .rst_n             (top_unit_rst_n),
+    .sch_ftab          (sch_ftab),
+    .sch_reg_rcm       (sch_reg_rcm),
+    .sch_reg_rc_qp_i   (sch_reg_rc_qp_i),
+    .sch_reg_rc_qp_p   (sch_reg_rc_qp_p),
+    .sch_reg_rc_qp_b   (sch_reg_rc_qp_b),
+    .sch_reg_rc_qp_min (sch_reg_rc_qp_min),
+    .sch_reg_rc_qp_max (sch_reg_rc_qp_max),
+    .sch_reg_rc_dqp_row(sch_reg_rc_dqp_row),
+    .sch_reg_rc_tgt_i  (sch_reg_rc_tgt_i),
+    .sch_reg_rc_tgt_p  (sch_reg_rc_tgt_p),
+    .sch_reg_rc_tgt_b  (sch_reg_rc_tgt_b),
+    .sch_reg_rc_gain   (sch_reg_rc_gain),
+    .sch_rc_rq_valid   (sch_rc_rq_valid),
+    .sch_rc_rq_ready   (sch_rc_rq_ready),
+    .sch_rc_rq_data    (sch_rc_rq_data),
+    .rc_sch_qp_valid   (rc_sch_qp_valid),
+    .rc_sch_qp_ready   (rc_sch_qp_ready),
+    .rc_sch_qp_data    (rc_sch_qp_data),
+    .vlc_rc_sz_valid   (vlc_rc_sz_valid),
+    .vlc_rc_sz_data    (vlc_rc_sz_data)
+  );
+
   // ---------------------------------------------------------------------------------------------
   // Inputs from units not yet built, held idle: no report, no request, no data; ready 0 where
   // the consuming unit is missing, so a command or response waits instead of being lost.
   // ---------------------------------------------------------------------------------------------
-  assign sch_src_mbc_ready   = 1'b0;
   assign sch_rfc_mbc_ready   = 1'b0;
   assign sch_nbr_mbc_ready   = 1'b0;
   assign sch_rfc_grp_ready   = 1'b0;
-  assign sch_rc_rq_ready     = 1'b0;
-  assign rc_sch_qp_valid     = 1'b0;
-  assign rc_sch_qp_data      = {(FV_QP_W) {1'b0}};
   assign nbr_sch_mot_valid   = 1'b0;
   assign nbr_sch_mot_data    = {(FV_MOT_W) {1'b0}};
   assign dbf_sch_done_valid  = 1'b0;
@@ -1015,9 +1134,6 @@ module fv_venc #(
   assign nal_sch_stall_ch    = {(FV_CH_W) {1'b0}};
   assign rfc_sch_fill_valid  = 1'b0;
   assign rfc_sch_fill_tag    = {(FV_TAG_W) {1'b0}};
-  assign src_mem_ar_valid    = 1'b0;
-  assign src_mem_ar_data     = {(FV_MRQ_W) {1'b0}};
-  assign mem_src_r_ready     = 1'b0;
   assign fill_mem_ar_valid   = 1'b0;
   assign fill_mem_ar_data    = {(FV_MRQ_W) {1'b0}};
   assign mem_fill_r_ready    = 1'b0;
@@ -1063,25 +1179,30 @@ module fv_venc #(
   assign bsw_mem_w_data      = {(FV_MEM_DATA_W) {1'b0}};
   assign bsw_mem_w_strb      = {(FV_MEM_STRB_W) {1'b0}};
   assign bsw_mem_w_last      = 1'b0;
+  assign src_ime_mb_ready    = 1'b0;
+  assign src_rfn_rd_en       = 1'b0;
+  assign src_rfn_rd_slot     = {(FV_SRC_SLOT_W) {1'b0}};
+  assign src_rfn_rd_addr     = {(FV_SRCW_AW) {1'b0}};
+  assign src_rfn_rel_valid   = 1'b0;
+  assign src_rfn_rel_slot    = {(FV_SRC_SLOT_W) {1'b0}};
+  assign vlc_rc_sz_valid     = 1'b0;
+  assign vlc_rc_sz_data      = {(FV_RCS_W) {1'b0}};
 
   // Outputs to units not yet built, and register copies that only those units read.
-  wire top_unused =
-      &{1'b0,
-      bsw_mem_aw_ready, bsw_mem_w_ready, cfetch_mem_ar_ready, colr_mem_ar_ready,
-      colw_mem_aw_ready, colw_mem_w_ready, dbsv_mem_ar_ready, dbsv_mem_aw_ready, dbsv_mem_w_ready,
-      fill_mem_ar_ready, mem_bsw_b_resp, mem_bsw_b_valid, mem_cfetch_r_data, mem_cfetch_r_last,
-      mem_cfetch_r_resp, mem_cfetch_r_valid, mem_colr_r_data, mem_colr_r_last, mem_colr_r_resp,
-      mem_colr_r_valid, mem_colw_b_resp, mem_colw_b_valid, mem_dbsv_b_resp, mem_dbsv_b_valid,
-      mem_dbsv_r_data, mem_dbsv_r_last, mem_dbsv_r_resp, mem_dbsv_r_valid, mem_fill_r_data,
-      mem_fill_r_last, mem_fill_r_resp, mem_fill_r_valid, mem_recw_b_resp, mem_recw_b_valid,
-      mem_sch_err_lost, mem_src_r_data, mem_src_r_last, mem_src_r_resp, mem_src_r_valid,
-      mem_stgr_r_data, mem_stgr_r_last, mem_stgr_r_resp, mem_stgr_r_valid, mem_stgw_b_resp,
-      mem_stgw_b_valid, nal_sch_sdn_ready, rc_sch_qp_ready, recw_mem_aw_ready, recw_mem_w_ready,
-      sch_ftab, sch_ftab_vld, sch_nbr_mbc_data, sch_nbr_mbc_valid, sch_rc_rq_data,
-      sch_rc_rq_valid, sch_reg_bs_base, sch_reg_bs_rd_ptr, sch_reg_rc_dqp_row, sch_reg_rc_gain,
-      sch_reg_rc_qp_b, sch_reg_rc_qp_i, sch_reg_rc_qp_max, sch_reg_rc_qp_min, sch_reg_rc_qp_p,
-      sch_reg_rc_tgt_b, sch_reg_rc_tgt_i, sch_reg_rc_tgt_p, sch_rfc_grp_data, sch_rfc_grp_valid,
-      sch_rfc_mbc_data, sch_rfc_mbc_valid, sch_src_mbc_data, sch_src_mbc_valid, src_mem_ar_ready,
-      stgr_mem_ar_ready, stgw_mem_aw_ready, stgw_mem_w_ready, 1'b0};
+  wire top_unused = &{
+    1'b0,
+    bsw_mem_aw_ready, bsw_mem_w_ready, cfetch_mem_ar_ready, colr_mem_ar_ready,
+    colw_mem_aw_ready, colw_mem_w_ready, dbsv_mem_ar_ready, dbsv_mem_aw_ready, dbsv_mem_w_ready,
+    fill_mem_ar_ready, mem_bsw_b_resp, mem_bsw_b_valid, mem_cfetch_r_data, mem_cfetch_r_last,
+    mem_cfetch_r_resp, mem_cfetch_r_valid, mem_colr_r_data, mem_colr_r_last, mem_colr_r_resp,
+    mem_colr_r_valid, mem_colw_b_resp, mem_colw_b_valid, mem_dbsv_b_resp, mem_dbsv_b_valid,
+    mem_dbsv_r_data, mem_dbsv_r_last, mem_dbsv_r_resp, mem_dbsv_r_valid, mem_fill_r_data,
+    mem_fill_r_last, mem_fill_r_resp, mem_fill_r_valid, mem_recw_b_resp, mem_recw_b_valid,
+    mem_sch_err_lost, mem_stgr_r_data, mem_stgr_r_last, mem_stgr_r_resp, mem_stgr_r_valid,
+    mem_stgw_b_resp, mem_stgw_b_valid, nal_sch_sdn_ready, recw_mem_aw_ready, recw_mem_w_ready,
+    sch_nbr_mbc_data, sch_nbr_mbc_valid, sch_reg_bs_base, sch_reg_bs_rd_ptr, sch_rfc_grp_data,
+    sch_rfc_grp_valid, sch_rfc_mbc_data, sch_rfc_mbc_valid, stgr_mem_ar_ready, stgw_mem_aw_ready,
+    stgw_mem_w_ready, src_ime_mb_valid, src_ime_mb_data, src_rfn_rd_data
+  };
 
 endmodule

@@ -90,10 +90,10 @@ module fv_src_chk #(
   a_ar_align :
   assert property (ar_valid |-> (ar_addr[LB-1:0] == '0));
   a_ar_4k :
-  assert property (ar_valid |-> ({1'b0, ar_addr[11:0]} + ((ar_len + 1) << LB) <= 13'd4096));
+  assert property (ar_valid |-> (13'(ar_addr[11:0]) + (13'(ar_len) + 13'd1 << LB) <= 13'd4096));
   // Slots
   a_used_range :
-  assert property (used <= SLOTS);
+  assert property (int'(used) <= SLOTS);
   a_rel_in_use :
   assert property (rel_valid |-> (used != 0));
   a_rel_oldest :
