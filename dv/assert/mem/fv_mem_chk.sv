@@ -105,7 +105,8 @@ module fv_mem_chk #(
   // Burst fits below the next 4 KB boundary and starts on a beat.
   function automatic bit burst_ok(logic [ADDR_W-1:0] addr, int unsigned len);
     longint unsigned a = longint'(addr);
-    return (a % longint'(BEAT_B) == 0) && ((a % 4096) + (longint'(len) + 1) * longint'(BEAT_B) <= 4096);
+    longint unsigned bytes = (longint'(len) + 1) * longint'(BEAT_B);
+    return (a % longint'(BEAT_B) == 0) && ((a % 4096) + bytes <= 4096);
   endfunction
 
   for (genvar i = 0; i < NCLI; i++) begin : g_cli
