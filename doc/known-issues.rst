@@ -9,16 +9,18 @@ Units not yet built or not yet at the top level
 ===============================================
 
 At the top level: the register file, its crossing and the interrupt, the command processor
-(sched) and the memory port (mem). APB accesses work as doc/registers.rst states; descriptors
-are fetched, checked and completed with their status when they fail a check; a valid frame
-starts, waits for the pipeline units and never completes (doc/sched.rst, operation without the
-pipeline units).
+(sched), the memory port (mem), source fetch (src) and rate control (rc). APB accesses work as
+doc/registers.rst states; descriptors are fetched, checked and completed with their status when
+they fail a check; a valid frame starts, gets its first row QP from rc, waits for the
+group-start event of the reference cache and never completes (doc/sched.rst, operation without
+the pipeline units). src and rc have no unit test yet.
 
 Built but not yet instantiated in ``fv_venc``: tq (transform, quantization, reconstruction
 datapath; unit tests ``fv_tq_blk4``, ``fv_tq_mb``), ec (CAVLC coder, NAL header, emulation
 prevention and ring blocks; unit test ``fv_vlc_res`` of the residual coder; the packer's top is
-not built), src (source fetch and subsampler; no unit test yet), rc (rate control; no unit test
-yet). The memory port's unit testbench is not registered yet.
+not built), refc (sliding reference cache; no unit test yet), dbf (deblocking filter; its unit
+test is not registered yet). The memory port's unit testbench is not registered yet. None of
+these has been timed by synthesis on its own except those named under missed targets.
 
 - sched: without the pipeline units a CH_ABORT of a started frame does not complete
   (ABORT_DONE is not raised: the row QP request and the group-start event stay offered and
@@ -33,13 +35,15 @@ yet). The memory port's unit testbench is not registered yet.
   STG_RD and STG_SEQ are not held (they belong to nal and vlc, not yet at the top level).
 - sched: CH_STATUS.BUSY can read 0 for a few cycles before CH_DESC_TAIL advances at the end of a
   status write.
-- refc (sliding reference cache): not built yet.
+- refc: sensor-node B fills need 198 cycles per column with memory streaming at full rate (6
+  tiles of 32 beats), no margin under the 200-cycle stage budget.
+- refc: the data of an SLVERR or DECERR fill read is written into the belt as returned; sch
+  aborts the frame.
 - ime (coarse integer search): not built yet.
 - fme (refinement and fractional search): not built yet.
 - md (intra prediction and mode decision): not built yet.
 - mc (chroma fetch, luma and chroma motion compensation): not built yet.
 - nbr (neighbor context and motion-vector prediction): not built yet.
-- dbf (deblocking filter): not built yet.
 - nal (the NAL packer's top: row join, slice headers): not built yet.
 - ``fv_tq_blk4`` (the block-level tq pipeline) is tested but has no user until md lands.
 
