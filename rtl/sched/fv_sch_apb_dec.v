@@ -168,12 +168,16 @@ module fv_sch_apb_dec #(
     end
   endfunction
 
-  function [INFO_W-1:0] ch_info;
-    input [5:0] ofs;
+  // The channel table is split at word offset 32 into two 32-entry tables: synthesis turns
+  // each constant table into a ROM, and one 64-entry table would exceed the flow's limit for
+  // arrays held in flip-flops.
+  function [INFO_W-1:0] ch_info_lo;
+    input [4:0] ofs;
     begin
       case (ofs)
-        FV_CH_CTRL_OFS[7:2]:
-        ch_info = ent(
+
+        FV_CH_CTRL_OFS[6:2]:
+        ch_info_lo = ent(
           FV_CH_CTRL_DOM[1:0],
           FV_CH_CTRL_FULL[0],
           FV_CH_CTRL_LOCK[0],
@@ -182,8 +186,8 @@ module fv_sch_apb_dec #(
           FV_CH_CTRL_W1SMASK,
           FV_CH_CTRL_WOMASK
         );
-        FV_CH_STATUS_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_STATUS_OFS[6:2]:
+        ch_info_lo = ent(
           FV_CH_STATUS_DOM[1:0],
           FV_CH_STATUS_FULL[0],
           FV_CH_STATUS_LOCK[0],
@@ -192,8 +196,8 @@ module fv_sch_apb_dec #(
           FV_CH_STATUS_W1SMASK,
           FV_CH_STATUS_WOMASK
         );
-        FV_CH_ABORT_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_ABORT_OFS[6:2]:
+        ch_info_lo = ent(
           FV_CH_ABORT_DOM[1:0],
           FV_CH_ABORT_FULL[0],
           FV_CH_ABORT_LOCK[0],
@@ -202,8 +206,8 @@ module fv_sch_apb_dec #(
           FV_CH_ABORT_W1SMASK,
           FV_CH_ABORT_WOMASK
         );
-        FV_CH_CLASS_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_CLASS_OFS[6:2]:
+        ch_info_lo = ent(
           FV_CH_CLASS_DOM[1:0],
           FV_CH_CLASS_FULL[0],
           FV_CH_CLASS_LOCK[0],
@@ -212,8 +216,8 @@ module fv_sch_apb_dec #(
           FV_CH_CLASS_W1SMASK,
           FV_CH_CLASS_WOMASK
         );
-        FV_CH_DL_POLICY_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_DL_POLICY_OFS[6:2]:
+        ch_info_lo = ent(
           FV_CH_DL_POLICY_DOM[1:0],
           FV_CH_DL_POLICY_FULL[0],
           FV_CH_DL_POLICY_LOCK[0],
@@ -222,8 +226,8 @@ module fv_sch_apb_dec #(
           FV_CH_DL_POLICY_W1SMASK,
           FV_CH_DL_POLICY_WOMASK
         );
-        FV_CH_WRR_WEIGHT_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_WRR_WEIGHT_OFS[6:2]:
+        ch_info_lo = ent(
           FV_CH_WRR_WEIGHT_DOM[1:0],
           FV_CH_WRR_WEIGHT_FULL[0],
           FV_CH_WRR_WEIGHT_LOCK[0],
@@ -232,8 +236,8 @@ module fv_sch_apb_dec #(
           FV_CH_WRR_WEIGHT_W1SMASK,
           FV_CH_WRR_WEIGHT_WOMASK
         );
-        FV_CH_QOS_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_QOS_OFS[6:2]:
+        ch_info_lo = ent(
           FV_CH_QOS_DOM[1:0],
           FV_CH_QOS_FULL[0],
           FV_CH_QOS_LOCK[0],
@@ -242,8 +246,8 @@ module fv_sch_apb_dec #(
           FV_CH_QOS_W1SMASK,
           FV_CH_QOS_WOMASK
         );
-        FV_CH_DESC_BASE_LO_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_DESC_BASE_LO_OFS[6:2]:
+        ch_info_lo = ent(
           FV_CH_DESC_BASE_LO_DOM[1:0],
           FV_CH_DESC_BASE_LO_FULL[0],
           FV_CH_DESC_BASE_LO_LOCK[0],
@@ -252,8 +256,8 @@ module fv_sch_apb_dec #(
           FV_CH_DESC_BASE_LO_W1SMASK,
           FV_CH_DESC_BASE_LO_WOMASK
         );
-        FV_CH_DESC_BASE_HI_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_DESC_BASE_HI_OFS[6:2]:
+        ch_info_lo = ent(
           FV_CH_DESC_BASE_HI_DOM[1:0],
           FV_CH_DESC_BASE_HI_FULL[0],
           FV_CH_DESC_BASE_HI_LOCK[0],
@@ -262,8 +266,8 @@ module fv_sch_apb_dec #(
           FV_CH_DESC_BASE_HI_W1SMASK,
           FV_CH_DESC_BASE_HI_WOMASK
         );
-        FV_CH_DESC_SIZE_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_DESC_SIZE_OFS[6:2]:
+        ch_info_lo = ent(
           FV_CH_DESC_SIZE_DOM[1:0],
           FV_CH_DESC_SIZE_FULL[0],
           FV_CH_DESC_SIZE_LOCK[0],
@@ -272,8 +276,8 @@ module fv_sch_apb_dec #(
           FV_CH_DESC_SIZE_W1SMASK,
           FV_CH_DESC_SIZE_WOMASK
         );
-        FV_CH_DESC_HEAD_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_DESC_HEAD_OFS[6:2]:
+        ch_info_lo = ent(
           FV_CH_DESC_HEAD_DOM[1:0],
           FV_CH_DESC_HEAD_FULL[0],
           FV_CH_DESC_HEAD_LOCK[0],
@@ -282,8 +286,8 @@ module fv_sch_apb_dec #(
           FV_CH_DESC_HEAD_W1SMASK,
           FV_CH_DESC_HEAD_WOMASK
         );
-        FV_CH_DESC_TAIL_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_DESC_TAIL_OFS[6:2]:
+        ch_info_lo = ent(
           FV_CH_DESC_TAIL_DOM[1:0],
           FV_CH_DESC_TAIL_FULL[0],
           FV_CH_DESC_TAIL_LOCK[0],
@@ -292,8 +296,8 @@ module fv_sch_apb_dec #(
           FV_CH_DESC_TAIL_W1SMASK,
           FV_CH_DESC_TAIL_WOMASK
         );
-        FV_CH_STG_BASE_LO_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_STG_BASE_LO_OFS[6:2]:
+        ch_info_lo = ent(
           FV_CH_STG_BASE_LO_DOM[1:0],
           FV_CH_STG_BASE_LO_FULL[0],
           FV_CH_STG_BASE_LO_LOCK[0],
@@ -302,8 +306,8 @@ module fv_sch_apb_dec #(
           FV_CH_STG_BASE_LO_W1SMASK,
           FV_CH_STG_BASE_LO_WOMASK
         );
-        FV_CH_STG_BASE_HI_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_STG_BASE_HI_OFS[6:2]:
+        ch_info_lo = ent(
           FV_CH_STG_BASE_HI_DOM[1:0],
           FV_CH_STG_BASE_HI_FULL[0],
           FV_CH_STG_BASE_HI_LOCK[0],
@@ -312,8 +316,8 @@ module fv_sch_apb_dec #(
           FV_CH_STG_BASE_HI_W1SMASK,
           FV_CH_STG_BASE_HI_WOMASK
         );
-        FV_CH_STG_SLOT_SIZE_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_STG_SLOT_SIZE_OFS[6:2]:
+        ch_info_lo = ent(
           FV_CH_STG_SLOT_SIZE_DOM[1:0],
           FV_CH_STG_SLOT_SIZE_FULL[0],
           FV_CH_STG_SLOT_SIZE_LOCK[0],
@@ -322,8 +326,8 @@ module fv_sch_apb_dec #(
           FV_CH_STG_SLOT_SIZE_W1SMASK,
           FV_CH_STG_SLOT_SIZE_WOMASK
         );
-        FV_CH_STG_SLOT_CNT_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_STG_SLOT_CNT_OFS[6:2]:
+        ch_info_lo = ent(
           FV_CH_STG_SLOT_CNT_DOM[1:0],
           FV_CH_STG_SLOT_CNT_FULL[0],
           FV_CH_STG_SLOT_CNT_LOCK[0],
@@ -332,8 +336,8 @@ module fv_sch_apb_dec #(
           FV_CH_STG_SLOT_CNT_W1SMASK,
           FV_CH_STG_SLOT_CNT_WOMASK
         );
-        FV_CH_SAVE_BASE_LO_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_SAVE_BASE_LO_OFS[6:2]:
+        ch_info_lo = ent(
           FV_CH_SAVE_BASE_LO_DOM[1:0],
           FV_CH_SAVE_BASE_LO_FULL[0],
           FV_CH_SAVE_BASE_LO_LOCK[0],
@@ -342,8 +346,8 @@ module fv_sch_apb_dec #(
           FV_CH_SAVE_BASE_LO_W1SMASK,
           FV_CH_SAVE_BASE_LO_WOMASK
         );
-        FV_CH_SAVE_BASE_HI_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_SAVE_BASE_HI_OFS[6:2]:
+        ch_info_lo = ent(
           FV_CH_SAVE_BASE_HI_DOM[1:0],
           FV_CH_SAVE_BASE_HI_FULL[0],
           FV_CH_SAVE_BASE_HI_LOCK[0],
@@ -352,8 +356,8 @@ module fv_sch_apb_dec #(
           FV_CH_SAVE_BASE_HI_W1SMASK,
           FV_CH_SAVE_BASE_HI_WOMASK
         );
-        FV_CH_BS_BASE_LO_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_BS_BASE_LO_OFS[6:2]:
+        ch_info_lo = ent(
           FV_CH_BS_BASE_LO_DOM[1:0],
           FV_CH_BS_BASE_LO_FULL[0],
           FV_CH_BS_BASE_LO_LOCK[0],
@@ -362,8 +366,8 @@ module fv_sch_apb_dec #(
           FV_CH_BS_BASE_LO_W1SMASK,
           FV_CH_BS_BASE_LO_WOMASK
         );
-        FV_CH_BS_BASE_HI_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_BS_BASE_HI_OFS[6:2]:
+        ch_info_lo = ent(
           FV_CH_BS_BASE_HI_DOM[1:0],
           FV_CH_BS_BASE_HI_FULL[0],
           FV_CH_BS_BASE_HI_LOCK[0],
@@ -372,8 +376,8 @@ module fv_sch_apb_dec #(
           FV_CH_BS_BASE_HI_W1SMASK,
           FV_CH_BS_BASE_HI_WOMASK
         );
-        FV_CH_BS_SIZE_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_BS_SIZE_OFS[6:2]:
+        ch_info_lo = ent(
           FV_CH_BS_SIZE_DOM[1:0],
           FV_CH_BS_SIZE_FULL[0],
           FV_CH_BS_SIZE_LOCK[0],
@@ -382,8 +386,8 @@ module fv_sch_apb_dec #(
           FV_CH_BS_SIZE_W1SMASK,
           FV_CH_BS_SIZE_WOMASK
         );
-        FV_CH_BS_WR_PTR_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_BS_WR_PTR_OFS[6:2]:
+        ch_info_lo = ent(
           FV_CH_BS_WR_PTR_DOM[1:0],
           FV_CH_BS_WR_PTR_FULL[0],
           FV_CH_BS_WR_PTR_LOCK[0],
@@ -392,8 +396,8 @@ module fv_sch_apb_dec #(
           FV_CH_BS_WR_PTR_W1SMASK,
           FV_CH_BS_WR_PTR_WOMASK
         );
-        FV_CH_BS_RD_PTR_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_BS_RD_PTR_OFS[6:2]:
+        ch_info_lo = ent(
           FV_CH_BS_RD_PTR_DOM[1:0],
           FV_CH_BS_RD_PTR_FULL[0],
           FV_CH_BS_RD_PTR_LOCK[0],
@@ -402,8 +406,8 @@ module fv_sch_apb_dec #(
           FV_CH_BS_RD_PTR_W1SMASK,
           FV_CH_BS_RD_PTR_WOMASK
         );
-        FV_CH_STREAM_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_STREAM_OFS[6:2]:
+        ch_info_lo = ent(
           FV_CH_STREAM_DOM[1:0],
           FV_CH_STREAM_FULL[0],
           FV_CH_STREAM_LOCK[0],
@@ -412,8 +416,8 @@ module fv_sch_apb_dec #(
           FV_CH_STREAM_W1SMASK,
           FV_CH_STREAM_WOMASK
         );
-        FV_CH_REG_RATE_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_REG_RATE_OFS[6:2]:
+        ch_info_lo = ent(
           FV_CH_REG_RATE_DOM[1:0],
           FV_CH_REG_RATE_FULL[0],
           FV_CH_REG_RATE_LOCK[0],
@@ -422,8 +426,8 @@ module fv_sch_apb_dec #(
           FV_CH_REG_RATE_W1SMASK,
           FV_CH_REG_RATE_WOMASK
         );
-        FV_CH_REG_DEPTH_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_REG_DEPTH_OFS[6:2]:
+        ch_info_lo = ent(
           FV_CH_REG_DEPTH_DOM[1:0],
           FV_CH_REG_DEPTH_FULL[0],
           FV_CH_REG_DEPTH_LOCK[0],
@@ -432,8 +436,18 @@ module fv_sch_apb_dec #(
           FV_CH_REG_DEPTH_W1SMASK,
           FV_CH_REG_DEPTH_WOMASK
         );
-        FV_CH_RC_MODE_OFS[7:2]:
-        ch_info = ent(
+        default: ch_info_lo = {INFO_W{1'b0}};
+      endcase
+    end
+  endfunction
+
+  function [INFO_W-1:0] ch_info_hi;
+    input [4:0] ofs;
+    begin
+      case (ofs)
+
+        FV_CH_RC_MODE_OFS[6:2]:
+        ch_info_hi = ent(
           FV_CH_RC_MODE_DOM[1:0],
           FV_CH_RC_MODE_FULL[0],
           FV_CH_RC_MODE_LOCK[0],
@@ -442,8 +456,8 @@ module fv_sch_apb_dec #(
           FV_CH_RC_MODE_W1SMASK,
           FV_CH_RC_MODE_WOMASK
         );
-        FV_CH_RC_QP_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_RC_QP_OFS[6:2]:
+        ch_info_hi = ent(
           FV_CH_RC_QP_DOM[1:0],
           FV_CH_RC_QP_FULL[0],
           FV_CH_RC_QP_LOCK[0],
@@ -452,8 +466,8 @@ module fv_sch_apb_dec #(
           FV_CH_RC_QP_W1SMASK,
           FV_CH_RC_QP_WOMASK
         );
-        FV_CH_RC_QP_LIMIT_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_RC_QP_LIMIT_OFS[6:2]:
+        ch_info_hi = ent(
           FV_CH_RC_QP_LIMIT_DOM[1:0],
           FV_CH_RC_QP_LIMIT_FULL[0],
           FV_CH_RC_QP_LIMIT_LOCK[0],
@@ -462,8 +476,8 @@ module fv_sch_apb_dec #(
           FV_CH_RC_QP_LIMIT_W1SMASK,
           FV_CH_RC_QP_LIMIT_WOMASK
         );
-        FV_CH_RC_TGT_MB_I_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_RC_TGT_MB_I_OFS[6:2]:
+        ch_info_hi = ent(
           FV_CH_RC_TGT_MB_I_DOM[1:0],
           FV_CH_RC_TGT_MB_I_FULL[0],
           FV_CH_RC_TGT_MB_I_LOCK[0],
@@ -472,8 +486,8 @@ module fv_sch_apb_dec #(
           FV_CH_RC_TGT_MB_I_W1SMASK,
           FV_CH_RC_TGT_MB_I_WOMASK
         );
-        FV_CH_RC_TGT_MB_P_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_RC_TGT_MB_P_OFS[6:2]:
+        ch_info_hi = ent(
           FV_CH_RC_TGT_MB_P_DOM[1:0],
           FV_CH_RC_TGT_MB_P_FULL[0],
           FV_CH_RC_TGT_MB_P_LOCK[0],
@@ -482,8 +496,8 @@ module fv_sch_apb_dec #(
           FV_CH_RC_TGT_MB_P_W1SMASK,
           FV_CH_RC_TGT_MB_P_WOMASK
         );
-        FV_CH_RC_TGT_MB_B_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_RC_TGT_MB_B_OFS[6:2]:
+        ch_info_hi = ent(
           FV_CH_RC_TGT_MB_B_DOM[1:0],
           FV_CH_RC_TGT_MB_B_FULL[0],
           FV_CH_RC_TGT_MB_B_LOCK[0],
@@ -492,8 +506,8 @@ module fv_sch_apb_dec #(
           FV_CH_RC_TGT_MB_B_W1SMASK,
           FV_CH_RC_TGT_MB_B_WOMASK
         );
-        FV_CH_RC_GAIN_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_RC_GAIN_OFS[6:2]:
+        ch_info_hi = ent(
           FV_CH_RC_GAIN_DOM[1:0],
           FV_CH_RC_GAIN_FULL[0],
           FV_CH_RC_GAIN_LOCK[0],
@@ -502,8 +516,8 @@ module fv_sch_apb_dec #(
           FV_CH_RC_GAIN_W1SMASK,
           FV_CH_RC_GAIN_WOMASK
         );
-        FV_CH_ERR_ADDR_LO_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_ERR_ADDR_LO_OFS[6:2]:
+        ch_info_hi = ent(
           FV_CH_ERR_ADDR_LO_DOM[1:0],
           FV_CH_ERR_ADDR_LO_FULL[0],
           FV_CH_ERR_ADDR_LO_LOCK[0],
@@ -512,8 +526,8 @@ module fv_sch_apb_dec #(
           FV_CH_ERR_ADDR_LO_W1SMASK,
           FV_CH_ERR_ADDR_LO_WOMASK
         );
-        FV_CH_ERR_ADDR_HI_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_ERR_ADDR_HI_OFS[6:2]:
+        ch_info_hi = ent(
           FV_CH_ERR_ADDR_HI_DOM[1:0],
           FV_CH_ERR_ADDR_HI_FULL[0],
           FV_CH_ERR_ADDR_HI_LOCK[0],
@@ -522,8 +536,8 @@ module fv_sch_apb_dec #(
           FV_CH_ERR_ADDR_HI_W1SMASK,
           FV_CH_ERR_ADDR_HI_WOMASK
         );
-        FV_CH_ERR_INFO_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_ERR_INFO_OFS[6:2]:
+        ch_info_hi = ent(
           FV_CH_ERR_INFO_DOM[1:0],
           FV_CH_ERR_INFO_FULL[0],
           FV_CH_ERR_INFO_LOCK[0],
@@ -532,8 +546,8 @@ module fv_sch_apb_dec #(
           FV_CH_ERR_INFO_W1SMASK,
           FV_CH_ERR_INFO_WOMASK
         );
-        FV_CH_REF_BYTES_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_REF_BYTES_OFS[6:2]:
+        ch_info_hi = ent(
           FV_CH_REF_BYTES_DOM[1:0],
           FV_CH_REF_BYTES_FULL[0],
           FV_CH_REF_BYTES_LOCK[0],
@@ -542,8 +556,8 @@ module fv_sch_apb_dec #(
           FV_CH_REF_BYTES_W1SMASK,
           FV_CH_REF_BYTES_WOMASK
         );
-        FV_CH_DL_MISS_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_DL_MISS_OFS[6:2]:
+        ch_info_hi = ent(
           FV_CH_DL_MISS_DOM[1:0],
           FV_CH_DL_MISS_FULL[0],
           FV_CH_DL_MISS_LOCK[0],
@@ -552,8 +566,8 @@ module fv_sch_apb_dec #(
           FV_CH_DL_MISS_W1SMASK,
           FV_CH_DL_MISS_WOMASK
         );
-        FV_CH_INT_STATUS_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_INT_STATUS_OFS[6:2]:
+        ch_info_hi = ent(
           FV_CH_INT_STATUS_DOM[1:0],
           FV_CH_INT_STATUS_FULL[0],
           FV_CH_INT_STATUS_LOCK[0],
@@ -562,8 +576,8 @@ module fv_sch_apb_dec #(
           FV_CH_INT_STATUS_W1SMASK,
           FV_CH_INT_STATUS_WOMASK
         );
-        FV_CH_INT_ENABLE_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_INT_ENABLE_OFS[6:2]:
+        ch_info_hi = ent(
           FV_CH_INT_ENABLE_DOM[1:0],
           FV_CH_INT_ENABLE_FULL[0],
           FV_CH_INT_ENABLE_LOCK[0],
@@ -572,8 +586,8 @@ module fv_sch_apb_dec #(
           FV_CH_INT_ENABLE_W1SMASK,
           FV_CH_INT_ENABLE_WOMASK
         );
-        FV_CH_INT_SET_OFS[7:2]:
-        ch_info = ent(
+        FV_CH_INT_SET_OFS[6:2]:
+        ch_info_hi = ent(
           FV_CH_INT_SET_DOM[1:0],
           FV_CH_INT_SET_FULL[0],
           FV_CH_INT_SET_LOCK[0],
@@ -582,12 +596,18 @@ module fv_sch_apb_dec #(
           FV_CH_INT_SET_W1SMASK,
           FV_CH_INT_SET_WOMASK
         );
-        default: ch_info = {INFO_W{1'b0}};
+        default: ch_info_hi = {INFO_W{1'b0}};
       endcase
     end
   endfunction
 
-  wire [INFO_W-1:0] info = dec_glb ? glb_info(dec_ofs) : ch_info(dec_ofs);
+  wire [INFO_W-1:0] info = dec_glb ? glb_info(
+    dec_ofs
+  ) : (dec_ofs[5] ? ch_info_hi(
+    dec_ofs[4:0]
+  ) : ch_info_lo(
+    dec_ofs[4:0]
+  ));
 
   assign dec_hit   = info[68];
   assign dec_dom   = info[67:66];
