@@ -22,8 +22,10 @@ building blocks are written and pass smoke simulations: the parameter-set and sl
 generator ``fv_nal_hdr``, the start-code and emulation-prevention stage ``fv_nal_ep`` and the
 bitstream ring writer ``fv_nal_ring``; the row joiner and the packer top (row queues, slice
 order, slot release, slice-done records) are not written yet (`NAL packer`_ fixes their
-interfaces and structure). No part has a committed unit testbench yet (the test plan's
-``unit_cavlc`` is planned).
+interfaces and structure). Unit tests in ``make test``: ``fv_vlc_res`` (residual coder),
+``fv_vlc`` (the whole coder), ``fv_vlc_pack`` (bit packer and staging writer with fv_nal_ep and
+fv_nal_ring) and ``fv_vlc_pack_hdr`` (the same with fv_nal_hdr's parameter sets and slice
+headers).
 
 Block diagram
 -------------
@@ -207,7 +209,7 @@ fv_vlc_res: residual_block_cavlc
      - suffixLength: the only loop of the level path (compare with 3 << (suffixLength - 1),
        increment); initialized by the coeff_token element
    * - L2
-     - levelCode = 2 (|level| - 1 - first) + sign (first: the level after fewer than three
+     - levelCode = 2 (Abs(level) - 1 - first) + sign (first: the level after fewer than three
        trailing ones)
    * - L3
      - escape decision (level_prefix 14 with a 4-bit suffix at suffixLength 0, 15 with a 12-bit
@@ -368,8 +370,8 @@ skip runs, nC from random neighbor counts; body bits, slot header, I_PCM table, 
 size events compared), with fv_ec_chk and the common-cell checkers bound. All of them were
 built with ``--x-assign unique --x-initial unique`` and run with ``+verilator+rand+reset+2``;
 the multi-camera and sensor-node parameter sets of fv_vlc both ran. The project's
-testbench for the unit (test plan, ``unit_cavlc``) is written from the specification against
-the reference model by another engineer.
+unit tests (test plan: ``fv_vlc_res``, ``fv_vlc``, ``fv_vlc_pack``, ``fv_vlc_pack_hdr``) are
+written from the specification against the reference model.
 
 Bound checker ``dv/assert/ec/fv_ec_chk.sv`` (bound to every fv_vlc by
 ``dv/assert/ec/fv_ec_bind.sv``): stream stability of the header, element, pair, row-record,

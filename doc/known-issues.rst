@@ -23,8 +23,11 @@ test is not registered yet). The memory port's unit testbench is not registered 
 these has been timed by synthesis on its own except those named under missed targets.
 
 - sched: without the pipeline units a CH_ABORT of a started frame does not complete
-  (ABORT_DONE is not raised: the row QP request and the group-start event stay offered and
-  cannot be withdrawn); a soft or hard reset clears it.
+  (ABORT_DONE is not raised: the group-start event stays offered and cannot be withdrawn); a
+  hard reset clears it; a soft reset does not complete (its drain waits for sch_stat_idle, which
+  stays 0 while the frame's tag is valid), against doc/sched.rst:
+  ``fv_venc_top_rst_started_multicam`` and ``fv_venc_top_rst_started_sensor`` fail for this
+  reason (dv/tests.known_fail).
 - sched: the MB sequencer, preemption, the belt offsets, retirement and frame completion have no
   test in dv/tests.list; they need the pipeline units or a unit testbench of the command
   processor.
@@ -90,6 +93,17 @@ Weaknesses
   (doc/interfaces.rst, stage handoff), and an MB fills 4 x 64 region words plus 24 source words,
   280 write cycles, more than the 200-cycle stage budget; the handoff needs a wider write before
   rfn is built.
+- Top-level descriptor test: only client desc issues AXI bursts, so cross-ID reordering of the
+  memory model is not exercised; SKIPPED_LATE, the non-IDR size check, STAGING_OVERFLOW and
+  frame completion need the pipeline units.
+- Top-level tests: parts (b), (d), (e) of ``fv_venc_top_desc_*`` and parts 4 and 5 of
+  ``fv_venc_top_rst_*`` check doc/sched.rst, operation without the pipeline units; they change
+  when the units take MB commands.
+- CH_STATUS.DESC_EMPTY after a soft reset with CH_DESC_HEAD not 0 is not specified and not
+  checked.
+- Top-level tests start with test_en = 1 for two PCLK cycles in reset: two-state simulation
+  gives no falling edge to a reset net that starts at 0, and test_en bypasses the reset
+  synchronizers so that every reset net sees one.
 - Line length (100 columns) is not checked by a tool; the format check does not enforce it.
 
 Missed targets

@@ -222,8 +222,16 @@ its output must equal the reconstruction read back from memory.
      - Kind
      - Status
    * - Reset: every output known and idle after reset
-     - all outputs after reset from random state
+     - all outputs after reset from random state; every register's reset value without PSLVERR;
+       unmapped addresses with PSLVERR
      - ``fv_venc_reset_multicam``, ``fv_venc_reset_sensor``
+     - sv
+     - registered
+   * - Descriptor rings without the pipeline units: descriptor checks, NEED_IDR, fetch and
+       status-write errors, error capture, started frame, pre-checks, abort
+     - every invalid field class on every channel; SLVERR and DECERR fetch; SLVERR status write;
+       a started frame holds its slot; another channel's failing descriptors complete
+     - ``fv_venc_top_desc_multicam``, ``fv_venc_top_desc_sensor``
      - sv
      - registered
    * - IDR plus P frames of one channel
@@ -288,10 +296,13 @@ its output must equal the reconstruction read back from memory.
      - sv
      - planned
    * - Reset under traffic
-     - reset assertion with reads and writes outstanding; clean restart
-     - ``fv_venc_reset_traffic_multicam``, ``fv_venc_reset_traffic_sensor``
+     - CTRL.SOFT_RST with a descriptor read, then a status write outstanding; the three resets
+       with a write and an APB crossing read outstanding; restart; a started frame aborted, then
+       soft reset
+     - ``fv_venc_top_rst_multicam``, ``fv_venc_top_rst_sensor``,
+       ``fv_venc_top_rst_started_multicam``, ``fv_venc_top_rst_started_sensor``
      - sv
-     - planned
+     - registered
    * - Scheduling: EDF among real-time channels, WRR among best-effort channels
      - EDF order; WRR quanta 1 and 4; deadline wrap
      - ``fv_venc_sched_multicam``
@@ -329,7 +340,7 @@ expected values come from sw/regs/fv_venc_regs.csv.
        wait states within 8 PCLK
      - ``fv_venc_regs_multicam``, ``fv_venc_regs_sensor``
      - sv
-     - planned
+     - registered
    * - Interrupts: six causes per channel, W1C, enable, summary, irq level
      - each cause raised and cleared; cause raised during service stays pending
      - ``fv_venc_irq_multicam``

@@ -89,13 +89,23 @@ class fv_venc_reset_test;
     $finish;
   endtask
 
-  // Assert the three resets, hold them, then release each at a random time off the edges.
+  // Assert the three resets, hold them, then release each at a random time off the edges. At
+  // time zero a two-state simulator starts every flop at a random value, the reset
+  // synchronizers included: a synchronized reset may start released while its input is low
+  // from the start, with no falling edge to clear it, and it would then stay released until the
+  // first clock edge, where the bound checkers already sample it. So test_en = 1 at first
+  // (doc/integration.rst, design for test: every reset synchronizer bypassed): every reset net
+  // is low at once; test_en returns to 0 after the synchronizers have been cleared by clock
+  // edges, before any reset is released.
   task automatic reset_phase();
     vif.core_rst_n  = 1'b0;
     vif.axi_aresetn = 1'b0;
     vif.PRESETn     = 1'b0;
     drive_idle();
-    repeat (4 + $urandom_range(0, 8)) @(posedge vif.PCLK);
+    vif.test_en = 1'b1;
+    repeat (2) @(posedge vif.PCLK);
+    vif.test_en = 1'b0;
+    repeat (2 + $urandom_range(0, 8)) @(posedge vif.PCLK);
     check_idle("in reset");
     fork
       begin

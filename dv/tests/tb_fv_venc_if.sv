@@ -35,6 +35,6 @@ interface tb_fv_venc_if;
   logic [31:0] PRDATA;
   logic        PREADY;
   logic        PSLVERR;
-  // Every DUT output is known (no X or Z bit)
+  // Every DUT output is known (no X or Z bit; always 1 in a two-state simulator)
   logic        out_known;
 endinterface

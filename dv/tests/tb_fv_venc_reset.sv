@@ -146,7 +146,9 @@ module tb_fv_venc_reset;
     .PSLVERR      (vif.PSLVERR)
   );
 
-  // Every output of the DUT reduced to one known flag
+  // Every output of the DUT reduced to one known flag. Verilator simulates two states, so the
+  // flag is always 1 there (the random initial state stands in for X); it can fail only in a
+  // four-state simulator.
   assign vif.out_known = !$isunknown(
     {
       vif.irq,
