@@ -17,9 +17,8 @@ the pipeline units). src and rc have no unit test yet.
 
 Built but not yet instantiated in ``fv_venc``: tq (transform, quantization, reconstruction
 datapath; unit tests ``fv_tq_blk4``, ``fv_tq_mb``), ec (CAVLC coder, NAL header, emulation
-prevention and ring blocks; unit test ``fv_vlc_res`` of the residual coder; the packer's top is
-not built), refc (sliding reference cache; no unit test yet), dbf (deblocking filter; its unit
-test is not registered yet). The memory port's unit testbench is not registered yet. None of
+prevention and ring blocks; unit tests ``fv_vlc_res``, ``fv_vlc``, ``fv_vlc_pack``, ``fv_vlc_pack_hdr``; the
+packer's top is not built), refc (sliding reference cache; no unit test yet), dbf (deblocking filter; unit tests ``fv_dbf``, ``fv_dbf_sensor``). The memory port's unit testbench is not registered yet. None of
 these has been timed by synthesis on its own except those named under missed targets.
 
 - sched: without the pipeline units a CH_ABORT of a started frame does not complete
@@ -104,6 +103,13 @@ Weaknesses
 - Top-level tests start with test_en = 1 for two PCLK cycles in reset: two-state simulation
   gives no falling edge to a reset net that starts at 0, and test_en bypasses the reset
   synchronizers so that every reset net sees one.
+- Packer path test: without the packer top, a NAL unit of ``fv_vlc_pack`` is one row's body with
+  rbsp_trailing_bits; the row join (skip runs, carrier mb_qp_delta, I_PCM alignment) is not
+  tested.
+- ``fv_vlc`` runs in the multi-camera configuration only; ``fv_vlc_pack`` with the 128-bit,
+  three-channel parameters only.
+- Deblocking unit test: error responses (SLVERR, DECERR), aborted frames and frames wider than 6
+  MBs or taller than 8 rows are not exercised.
 - Line length (100 columns) is not checked by a tool; the format check does not enforce it.
 
 Missed targets

@@ -189,21 +189,41 @@ The hardest units have testbenches of their own; expected values come from the r
      - ``unit_ime``
      - sv
      - planned
-   * - Transform, quantization and Intra4x4 loop against the model
-     - all QPs; intra and inter rounding; all nine Intra4x4 modes; DC Hadamards
-     - ``unit_tq_intra4x4``
-     - sv
-     - planned
-   * - Deblocking filter: boundary strength, edge order, idc 0, 1, 2
-     - bS 0 to 4; slice and frame edges; filter off at idc 1; slice edges at idc 2
-     - ``unit_dbf``
-     - sv
-     - planned
-   * - CAVLC coder: nC contexts, coefficient tokens, escape levels
-     - every coeff_token table; level prefix 14 and 15; total_zeros tables
-     - ``unit_cavlc``
-     - sv
-     - planned
+   * - Transform, quantization and reconstruction against the model: the block pipeline of the
+       Intra4x4 loop and the MB datapath (every MB kind, carriers, I_PCM bound)
+     - all QPs; intra and inter rounding; DC Hadamards; I_PCM within 200 bits of the bound;
+       cycles per MB against the stage budget
+     - ``fv_tq_blk4``, ``fv_tq_mb``
+     - cmd
+     - registered
+   * - Deblocking filter: boundary strength, edge order, idc 0, 1, 2, slice edges, tile writes
+       once per frame, save and restore of a preempted run, both group orders and port widths
+     - bS 0 to 4 (each at least 100 segments); idc 0, 1, 2; slices of a row, a group, the
+       frame; runs interleaved and back to back; restore before the save's done event; reset
+       under traffic; cycles per MB against the stage budget
+     - ``fv_dbf``, ``fv_dbf_sensor``
+     - cmd
+     - registered
+   * - Deblocking threshold tables equal their generator's output
+     - alpha', beta', tC0' for every index
+     - ``fv_dbf_tab_gen``
+     - cmd
+     - registered
+   * - CAVLC coder: residual_block_cavlc, macroblock_layer of every MB kind, nC contexts,
+       carriers, I_PCM, skip runs, staging slots, row records, MB sizes
+     - every coeff_token table; level prefix 14 and 15; total_zeros tables; every MB kind;
+       reset under traffic; cycles per MB against the stage budget
+     - ``fv_vlc_res``, ``fv_vlc``
+     - cmd
+     - registered
+   * - Row staging and packer path: bit packer and staging writer, start codes, emulation
+       prevention, bitstream ring with wraparound and full-ring wait, slice done; SPS, PPS and
+       slice headers
+     - slot overflow; emulation prevention across the ring end; ring wraps; stall events;
+       reset under traffic
+     - ``fv_vlc_pack``, ``fv_vlc_pack_hdr``
+     - cmd
+     - registered
 
 Top-level function
 ==================

@@ -156,7 +156,7 @@ module fv_nal_hdr (
         end  // log2_max_pic_order_cnt_lsb_minus4
         5'd8: begin
           e_kind = EK_UE;
-          e_val  = 17'd1;
+          e_val  = 17'd2;
         end  // max_num_ref_frames
         5'd9:  e_val = 17'd0;  // gaps_in_frame_num_value_allowed_flag
         5'd10: begin

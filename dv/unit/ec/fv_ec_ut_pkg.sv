@@ -19,6 +19,34 @@ package fv_ec_ut_pkg;
   );
   import "DPI-C" function int ecut_str_bits();
   import "DPI-C" function int ecut_str_bit(int i);
+  import "DPI-C" function void ecut_nal_clear();
+  import "DPI-C" function void ecut_nal_put(
+    int n,
+    int value
+  );
+  import "DPI-C" function int ecut_nal_write(
+    int nal_ref_idc,
+    int nal_unit_type
+  );
+  import "DPI-C" function int ecut_nal_byte(int i);
+  import "DPI-C" function int ecut_nal_sps(
+    int level_idc,
+    int width,
+    int height
+  );
+  import "DPI-C" function int ecut_nal_pps(int cqpo);
+  import "DPI-C" function int ecut_nal_slice(
+    int first_mb,
+    int ft,
+    int idr,
+    int frame_num,
+    int idr_pic_id,
+    int poc,
+    int qp,
+    int didc,
+    int alpha,
+    int beta
+  );
 
   `include "fv_vlc_res_txn.svh"
   `include "fv_vlc_res_gen.svh"

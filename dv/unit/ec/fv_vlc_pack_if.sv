@@ -1,5 +1,6 @@
 // fv_vlc_pack_if: signals of fv_vlc_pack (128-bit memory port, 3-bit channel, 2-bit frame tag)
-// for the bit-packer testbench classes.
+// and of the NAL packer's fv_nal_hdr, fv_nal_ep and fv_nal_ring (eight channels, 28-bit ring
+// offsets) for the testbench classes of the staging and packer path.
 interface fv_vlc_pack_if (
   input logic clk,
   input logic rst_n
@@ -61,4 +62,64 @@ interface fv_vlc_pack_if (
   logic [  5:0] rd_endqp;
   logic [  4:0] rd_flg;
   logic         rd_ovf;
+  // fv_nal_hdr request and pairs
+  logic         hq_valid;
+  logic         hq_ready;
+  logic [  1:0] hq_kind;
+  logic [  7:0] hq_level;
+  logic [  7:0] hq_wm1;
+  logic [  7:0] hq_hm1;
+  logic [ 12:0] hq_cropw;
+  logic [ 11:0] hq_croph;
+  logic [  4:0] hq_cqpo;
+  logic [ 15:0] hq_first_mb;
+  logic [  1:0] hq_ftype;
+  logic         hq_idr;
+  logic [  7:0] hq_fnum;
+  logic [ 15:0] hq_idr_id;
+  logic [  7:0] hq_poc;
+  logic [  5:0] hq_qp;
+  logic [  1:0] hq_didc;
+  logic [  3:0] hq_alpha;
+  logic [  3:0] hq_beta;
+  logic         ho_valid;
+  logic         ho_ready;
+  logic [ 31:0] ho_code;
+  logic [  5:0] ho_len;
+  logic         ho_first;
+  logic         ho_last;
+  // fv_nal_ep input (NAL unit bytes before emulation prevention)
+  logic         ep_valid;
+  logic         ep_ready;
+  logic [  7:0] ep_byte;
+  logic         ep_first;
+  logic         ep_last;
+  // fv_nal_ring: configuration, slice start, BSW client, slice done, stall
+  logic [223:0] ring_rd_ptr;
+  logic [  7:0] ring_size_wr;
+  logic         st_valid;
+  logic         st_ready;
+  logic [  2:0] st_ch;
+  logic [  1:0] st_ftag;
+  logic [ 39:0] st_base;
+  logic [ 27:0] st_size;
+  logic         bs_aw_valid;
+  logic         bs_aw_ready;
+  logic [ 39:0] bs_aw_addr;
+  logic [  4:0] bs_aw_len;
+  logic [  2:0] bs_aw_ch;
+  logic [  1:0] bs_aw_ftag;
+  logic         bs_w_valid;
+  logic         bs_w_ready;
+  logic [127:0] bs_w_data;
+  logic [ 15:0] bs_w_strb;
+  logic         bs_w_last;
+  logic         bs_b_valid;
+  logic         sdn_valid;
+  logic         sdn_ready;
+  logic [  2:0] sdn_ch;
+  logic [  1:0] sdn_ftag;
+  logic [ 27:0] sdn_wptr;
+  logic         stall_valid;
+  logic [  2:0] stall_ch;
 endinterface

@@ -1,6 +1,7 @@
 // fv_vlc_pack_mon: samples the packer's outputs at every rising edge: row records (with
-// random ready, held records must not change), MB size and overflow events; nothing may be
-// offered during reset.
+// random ready, held records must not change), MB size and overflow events, and the ring's
+// stall events (only for the channel of the slice being written); nothing may be offered
+// during reset.
 class fv_vlc_pack_mon;
   virtual fv_vlc_pack_if        vif;
   fv_vlc_pack_sb                sb;
@@ -32,6 +33,13 @@ class fv_vlc_pack_mon;
       if (vif.rd_valid === 1'b1 && vif.rd_ready === 1'b1) sb.check_rd(vif);
       if (vif.sz_valid === 1'b1) sb.mb_size(int'(vif.sz_bits), int'(vif.sz_arg));
       if (vif.ovf_valid === 1'b1) sb.ovf_events++;
+      if (vif.stall_valid === 1'b1) begin
+        sb.stalls++;
+        if (sb.sdn_ch_q.size() == 0 || int'(vif.stall_ch) != sb.sdn_ch_q[0]) begin
+          fv_ut_report::error($sformatf(
+                              "ring: stall event of channel %0d, not the slice's", vif.stall_ch));
+        end
+      end
       vif.rd_ready <= 1'($urandom_range(0, 99) < 50);
     end
   endtask

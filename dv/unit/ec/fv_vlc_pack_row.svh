@@ -2,6 +2,8 @@
 // row-end fields, and its MBs as command lists (data pairs, uncounted data pairs, the
 // carrier's insertion point, I_PCM alignment points, MB end); the expected body bits come
 // from the reference model's bit writer, the insertion points and MB sizes from the pairs.
+// Half the rows are sparse (codes mostly zero, the rest small values), so that the NAL units
+// made of them have the zero-byte runs that emulation prevention acts on.
 class fv_vlc_pack_row;
   // Pair commands (fv_vlc_pack's command encoding of its pair tag)
   localparam int PK_DATA = 0;
@@ -43,6 +45,7 @@ class fv_vlc_pack_row;
   int           mb_bits [$];
   int           mb_arg  [$];
   bit           ovf;
+  bit           sparse;
 
   local function pair_t mk(int cmd, bit [31:0] code, int len);
     pair_t p;
@@ -55,6 +58,7 @@ class fv_vlc_pack_row;
   local function pair_t data(int cmd);
     int n = $urandom_range(0, 9) == 0 ? 32 : $urandom_range(0, 9) == 0 ? 0 : $urandom_range(1, 24);
     bit [31:0] c = n == 0 ? 32'd0 : n == 32 ? 32'($urandom) : 32'($urandom) & ((32'd1 << n) - 1);
+    if (sparse && n > 0) c = $urandom_range(0, 99) < 80 ? 32'd0 : 32'($urandom_range(1, 3));
     return mk(cmd, c, n);
   endfunction
 
@@ -79,6 +83,7 @@ class fv_vlc_pack_row;
     carrier = $urandom_range(0, 1) != 0;
     flg     = 5'($urandom_range(0, 15));
     rseq    = $urandom_range(0, 65535);
+    sparse  = $urandom_range(0, 1) != 0;
     qpd_pos = 0;
     ecut_str_clear();
     mbs.delete();
