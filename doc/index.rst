@@ -38,6 +38,7 @@ written. Written so far:
 - ``mem.rst``: the memory port
 - ``src.rst``: source fetch and subsampler
 - ``refc.rst``: sliding reference cache
+- ``ime.rst``: coarse integer search
 - ``tq.rst``: transform, quantization and reconstruction
 - ``ec.rst``: CAVLC coder, NAL header, emulation prevention and ring blocks
 - ``dbf.rst``: deblocking filter

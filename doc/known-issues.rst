@@ -18,7 +18,8 @@ the pipeline units). src and rc have no unit test yet.
 Built but not yet instantiated in ``fv_venc``: tq (transform, quantization, reconstruction
 datapath; unit tests ``fv_tq_blk4``, ``fv_tq_mb``), ec (CAVLC coder, NAL header, emulation
 prevention and ring blocks; unit tests ``fv_vlc_res``, ``fv_vlc``, ``fv_vlc_pack``, ``fv_vlc_pack_hdr``; the
-packer's top is not built), refc (sliding reference cache; no unit test yet), dbf (deblocking filter; unit tests ``fv_dbf``, ``fv_dbf_sensor``). The memory port's unit testbench is not registered yet. None of
+packer's top is not built), refc (sliding reference cache; no unit test yet), ime (coarse integer search;
+no unit test yet), dbf (deblocking filter; unit tests ``fv_dbf``, ``fv_dbf_sensor``). The memory port's unit testbench is not registered yet. None of
 these has been timed by synthesis on its own except those named under missed targets.
 
 - sched: without the pipeline units a CH_ABORT of a started frame does not complete
@@ -41,7 +42,11 @@ these has been timed by synthesis on its own except those named under missed tar
   tiles of 32 beats), no margin under the 200-cycle stage budget.
 - refc: the data of an SLVERR or DECERR fill read is written into the belt as returned; sch
   aborts the frame.
-- ime (coarse integer search): not built yet.
+- ime: sensor-node B frames: the lease is 3 tile columns wide and a subsampled read has 4
+  elements, so element 3 of every request lies one column right of the lease; ime discards it,
+  but rfc reads a bank word there that a fill may write in the same cycle (doc/ime.rst, read
+  requests); the interface and rfc need a change before ime and rfc are connected in the
+  sensor-node configuration.
 - fme (refinement and fractional search): not built yet.
 - md (intra prediction and mode decision): not built yet.
 - mc (chroma fetch, luma and chroma motion compensation): not built yet.
