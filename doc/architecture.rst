@@ -482,6 +482,15 @@ the fields they need at MB entry.
      - FME_ON of the frame (doc/algorithms-me.rst), sampled at the frame's first MB dispatch; a
        resumed run takes it from the context RAM (FME_ON, doc/formats.rst)
      - fme
+   * - STAB, STABN
+     - FV_MEM_ADDR_W, 16
+     - slice table byte address and entry count (descriptor STAB and STAB_N, doc/formats.rst,
+       slice table); STABN = 0: no slice table
+     - nal
+   * - DIDX
+     - 16
+     - ring index of the frame's descriptor (INFO of the slice table records)
+     - nal
 
 sch writes every field, from the frame's descriptor (doc/formats.rst) and the channel's
 registers (doc/registers.rst), taken at run start. The bit layout is FV_FTB_* in

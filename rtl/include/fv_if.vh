@@ -256,7 +256,13 @@ localparam integer FV_FTB_RUNY0_W = FV_MBY_W;               // first MB row of t
 localparam integer FV_FTB_RUNY0_LSB = FV_FTB_RUNR_LSB + FV_FTB_RUNR_W;
 localparam integer FV_FTB_FME_W = 1; // FME_ON: fractional search enabled for the frame
 localparam integer FV_FTB_FME_LSB = FV_FTB_RUNY0_LSB + FV_FTB_RUNY0_W;
-localparam integer FV_FTB_W = FV_FTB_FME_LSB + FV_FTB_FME_W;
+localparam integer FV_FTB_STAB_W = FV_MEM_ADDR_W;           // slice table base, byte address
+localparam integer FV_FTB_STAB_LSB = FV_FTB_FME_LSB + FV_FTB_FME_W;
+localparam integer FV_FTB_STABN_W = 16;                     // slice table entries (0: none)
+localparam integer FV_FTB_STABN_LSB = FV_FTB_STAB_LSB + FV_FTB_STAB_W;
+localparam integer FV_FTB_DIDX_W = 16;                      // ring index of the descriptor
+localparam integer FV_FTB_DIDX_LSB = FV_FTB_STABN_LSB + FV_FTB_STABN_W;
+localparam integer FV_FTB_W = FV_FTB_DIDX_LSB + FV_FTB_DIDX_W;
 
 // memory-port read or write request (FV_MRQ)
 localparam integer FV_MRQ_ADDR_W = FV_MEM_ADDR_W;           // byte address, beat aligned

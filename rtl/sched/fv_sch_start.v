@@ -453,6 +453,9 @@ module fv_sch_start #(
     ent[FV_FTB_RUNR_LSB] = res_q;
     ent[FV_FTB_RUNY0_LSB +: FV_FTB_RUNY0_W] = res_q ? seq_res_gy_v[ch_q] : {FV_MBY_W{1'b0}};
     ent[FV_FTB_FME_LSB] = res_q ? ffme_q[ch_q] : sch_reg_fme_en;
+    ent[FV_FTB_STAB_LSB +: FV_FTB_STAB_W] = {dw_q[(FV_DSC_STAB_OFS/4)*32 +: 32], 8'd0};
+    ent[FV_FTB_STABN_LSB +: FV_FTB_STABN_W] = dw_q[(FV_DSC_STAB_N_OFS/4)*32 +: 16];
+    ent[FV_FTB_DIDX_LSB +: FV_FTB_DIDX_W] = sch_stat_tail_v[ch_q];
   end
 
   always @(posedge clk) begin
