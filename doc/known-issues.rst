@@ -13,7 +13,8 @@ At the top level: the register file, its crossing and the interrupt, the command
 doc/registers.rst states; descriptors are fetched, checked and completed with their status when
 they fail a check; a valid frame starts, gets its first row QP from rc, waits for the
 group-start event of the reference cache and never completes (doc/sched.rst, operation without
-the pipeline units). src and rc have no unit test yet.
+the pipeline units). Unit tests: ``fv_src_128``, ``fv_src_64`` (src), ``fv_rc``,
+``fv_rc_narrow`` (rc).
 
 Built but not yet instantiated in ``fv_venc``: tq (transform, quantization, reconstruction
 datapath; unit tests ``fv_tq_blk4``, ``fv_tq_mb``), ec (CAVLC coder, NAL header, emulation
@@ -115,6 +116,11 @@ Weaknesses
   three-channel parameters only.
 - Deblocking unit test: error responses (SLVERR, DECERR), aborted frames and frames wider than 6
   MBs or taller than 8 rows are not exercised.
+- Source fetch: the latencies of doc/src.rst and the look-ahead of four MBs are not checked by
+  its unit test.
+- Rate control: a resumed run's requests (FRM0 = 0 under a new tag) are specified in
+  doc/rc.rst but not exercised by its unit test; the unit test's check that some request waited
+  for the size of G - 32 depends on the seed (seed 66 does not reach it).
 - Line length (100 columns) is not checked by a tool; the format check does not enforce it.
 
 Missed targets

@@ -196,6 +196,21 @@ The hardest units have testbenches of their own; expected values come from the r
      - ``fv_tq_blk4``, ``fv_tq_mb``
      - cmd
      - registered
+   * - Source fetch: crop, edge replication, NV12 and I420, 4 KB split, beat alignment, reads
+       inside the picture rows, slot words and 4x4 averages against the model, slot order,
+       r_ready rule, DROP and bus-error responses, reset under traffic, cycles per MB
+     - 128- and 64-bit; rows split at 4 KB; NV12 odd-row bubble; aborted frames; overlapping
+       tags
+     - ``fv_src_128``, ``fv_src_64``
+     - cmd
+     - registered
+   * - Rate control: CBR, VBR, fixed QP, QP_OVR; I (IDR), P, B; interleaved channels; slices of
+       one row, one group, the frame; K rule; stale sizes; VBUF saturation; reset under traffic
+     - requests that wait for G - 32; stale sizes discarded; lower saturation; frames one MB
+       wide
+     - ``fv_rc``, ``fv_rc_narrow``
+     - cmd
+     - registered
    * - Deblocking filter: boundary strength, edge order, idc 0, 1, 2, slice edges, tile writes
        once per frame, save and restore of a preempted run, both group orders and port widths
      - bS 0 to 4 (each at least 100 segments); idc 0, 1, 2; slices of a row, a group, the

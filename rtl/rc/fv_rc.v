@@ -140,31 +140,32 @@ module fv_rc #(
   wire [   FV_CH_W-1:0] rq_ch_in = sch_rc_rq_data[FV_RCQ_CH_LSB+:FV_RCQ_CH_W];
   wire [FV_FTYPE_W-1:0] rq_ft_in = sch_rc_rq_data[FV_RCQ_FT_LSB+:FV_RCQ_FT_W];
   wire [  FV_POS_W-1:0] rq_pos_in = sch_rc_rq_data[FV_RCQ_POS_LSB+:FV_RCQ_POS_W];
+  wire [  FV_MBY_W-1:0] rq_mby_in = sch_rc_rq_data[FV_RCQ_MBY_LSB+:FV_RCQ_MBY_W];
   wire                  rq_frm0_in = sch_rc_rq_data[FV_RCQ_FRM0_LSB];
   wire                  rq_slc0_in = sch_rc_rq_data[FV_RCQ_SLC0_LSB];
 
   // ---------------------------------------------------------------- sequencer states
   localparam integer ST_W = 4;
   localparam [ST_W-1:0] ST_IDLE = 4'd0;  // waiting for a request
-  localparam [ST_W-1:0] ST_FRM = 4'd1;  // frame record: MB count product
-  localparam [ST_W-1:0] ST_BASE = 4'd2;  // frame record: next-frame base
-  localparam [ST_W-1:0] ST_IDX = 4'd3;  // G = B + POS
-  localparam [ST_W-1:0] ST_CNT = 4'd4;  // K rule: read the next size or go on
-  localparam [ST_W-1:0] ST_ADD = 4'd5;  // count the size read
-  localparam [ST_W-1:0] ST_MUL = 4'd6;  // VBUF x RC_GAIN
-  localparam [ST_W-1:0] ST_QP0 = 4'd7;  // nominal QP plus dq, limits
-  localparam [ST_W-1:0] ST_QP1 = 4'd8;  // row-to-row clamp
-  localparam [ST_W-1:0] ST_QP2 = 4'd9;  // slice clamp
-  localparam [ST_W-1:0] ST_RSP = 4'd10;  // response offered
-
+  localparam [ST_W-1:0] ST_FRM = 4'd1;  // frame record: MB count, row-start terms
+  localparam [ST_W-1:0] ST_BASE = 4'd2;  // frame record: next-frame base, row starts 1 and 2
+  localparam [ST_W-1:0] ST_ROW3 = 4'd3;  // frame record: row start 3
+  localparam [ST_W-1:0] ST_IDX = 4'd4;  // G = B + POS, the row's place in its group
+  localparam [ST_W-1:0] ST_NXT = 4'd5;  // index of the channel's next row start
+  localparam [ST_W-1:0] ST_CNT = 4'd6;  // K rule: read the next size or go on
+  localparam [ST_W-1:0] ST_ADD = 4'd7;  // count the size read
+  localparam [ST_W-1:0] ST_MUL = 4'd8;  // VBUF x RC_GAIN
+  localparam [ST_W-1:0] ST_QP0 = 4'd9;  // nominal QP plus dq, limits
+  localparam [ST_W-1:0] ST_QP1 = 4'd10;  // row-to-row clamp
+  localparam [ST_W-1:0] ST_QP2 = 4'd11;  // slice clamp
+  localparam [ST_W-1:0] ST_RSP = 4'd12;  // response offered
   reg  [    ST_W-1:0] rc_st;
   reg  [    ST_W-1:0] rc_st_nxt;
 
   // Request registers
-  reg  [FV_TAG_W-1:0] rq_tag;
   reg  [ FV_CH_W-1:0] rq_ch;
   reg  [FV_POS_W-1:0] rq_pos;
-  reg                 rq_frm0;
+  reg  [FV_MBY_W-1:0] rq_mby;
   reg                 rq_slc0;
   reg  [   IDX_W-1:0] rq_g;  // coding-order index of the row's first MB
 
@@ -173,40 +174,24 @@ module fv_rc #(
 
   always @(posedge clk) begin
     if (rq_take) begin
-      rq_tag  <= rq_tag_in;
       rq_ch   <= rq_ch_in;
       rq_pos  <= rq_pos_in;
-      rq_frm0 <= rq_frm0_in;
+      rq_mby  <= rq_mby_in;
       rq_slc0 <= rq_slc0_in;
     end
   end
 
-  // ---------------------------------------------------------------- frame records per tag
-  reg [FV_TAG_N-1:0] tg_fresh;  // sizes of the tag's frame are queued
-  reg [FV_CH_W-1:0] tg_ch[0:FV_TAG_N-1];
-  reg [1:0] tg_mode[0:FV_TAG_N-1];  // RC_MODE
-  reg tg_count[0:FV_TAG_N-1];  // sizes enter VBUF
-  reg [5:0] tg_qpx[0:FV_TAG_N-1];  // RC_QP_X (fixed: the QP; else nominal)
-  reg [5:0] tg_qpmin[0:FV_TAG_N-1];
-  reg [5:0] tg_qpmax[0:FV_TAG_N-1];
-  reg [3:0] tg_dqp[0:FV_TAG_N-1];
-  reg [23:0] tg_tgt[0:FV_TAG_N-1];  // RC_TGT_MB_X
-  reg [23:0] tg_gain[0:FV_TAG_N-1];
-  reg tg_ovr[0:FV_TAG_N-1];  // descriptor QP_OVR
-  reg [5:0] tg_dqpv[0:FV_TAG_N-1];  // descriptor QP
-  reg [IDX_W-1:0] tg_base[0:FV_TAG_N-1];  // index of the frame's first MB
-
   // Selected register and table fields of the request (channel and tag of the input)
-  reg [1:0] sel_mode;
-  reg [5:0] sel_qpx;
-  reg [5:0] sel_qpmin;
-  reg [5:0] sel_qpmax;
-  reg [3:0] sel_dqp;
-  reg [23:0] sel_tgt;
-  reg [23:0] sel_gain;
-  reg [FV_FTB_W-1:0] sel_ftb;
-  integer kc;
-  integer kt;
+  reg     [         1:0] sel_mode;
+  reg     [         5:0] sel_qpx;
+  reg     [         5:0] sel_qpmin;
+  reg     [         5:0] sel_qpmax;
+  reg     [         3:0] sel_dqp;
+  reg     [        23:0] sel_tgt;
+  reg     [        23:0] sel_gain;
+  reg     [FV_FTB_W-1:0] sel_ftb;
+  integer                kc;
+  integer                kt;
   always @* begin
     sel_mode  = 2'd0;
     sel_qpx   = 6'd0;
@@ -236,55 +221,109 @@ module fv_rc #(
     end
   end
 
-  wire              rq_new_frame = rq_take && rq_frm0_in;
-  wire              rq_idr = rq_new_frame && (rq_ft_in == FV_FTYPE_I);
-  wire              sel_ovr = sel_ftb[FV_FTB_QPOVR_LSB];
+  wire rq_new_frame = rq_take && rq_frm0_in;
+  wire rq_idr = rq_new_frame && (rq_ft_in == FV_FTYPE_I);
+  wire sel_ovr = sel_ftb[FV_FTB_QPOVR_LSB];
 
-  // MB count of the new frame (product in ST_FRM)
-  reg  [FV_MBX_W:0] fr_mbw;
-  reg  [FV_MBY_W:0] fr_mbh;
-  reg  [ IDX_W-1:0] fr_cnt;
+  // ---------------------------------------------------------------- frame records per channel
+  // A channel codes one frame at a time; a resumed run keeps the record of its frame.
+  reg [1:0] fr_mode[0:NUM_CH-1];  // RC_MODE
+  reg fr_count[0:NUM_CH-1];  // sizes enter VBUF
+  reg [5:0] fr_qpx[0:NUM_CH-1];  // RC_QP_X (fixed: the QP; else nominal)
+  reg [5:0] fr_qpmin[0:NUM_CH-1];
+  reg [5:0] fr_qpmax[0:NUM_CH-1];
+  reg [3:0] fr_dqp[0:NUM_CH-1];
+  reg [23:0] fr_tgt[0:NUM_CH-1];  // RC_TGT_MB_X
+  reg [23:0] fr_gain[0:NUM_CH-1];
+  reg fr_ovr[0:NUM_CH-1];  // descriptor QP_OVR
+  reg [5:0] fr_qpv[0:NUM_CH-1];  // descriptor QP
+  reg [IDX_W-1:0] fr_base[0:NUM_CH-1];  // index of the frame's first MB
+  reg [FV_MBX_W:0] fr_mbw[0:NUM_CH-1];  // width in MBs
+  reg [FV_MBY_W:0] fr_mbh[0:NUM_CH-1];  // height in MBs
+  reg [IDX_W-1:0] fr_rs1[0:NUM_CH-1];  // position of row r's first MB in its group, r = 1..3
+  reg [IDX_W-1:0] fr_rs2[0:NUM_CH-1];
+  reg [IDX_W-1:0] fr_rs3[0:NUM_CH-1];
 
+  integer c1;
   always @(posedge clk) begin
-    if (rq_new_frame) begin
-      fr_mbw <= {1'b0, sel_ftb[FV_FTB_MBWM1_LSB+:FV_FTB_MBWM1_W]} + 1'b1;
-      fr_mbh <= {1'b0, sel_ftb[FV_FTB_MBHM1_LSB+:FV_FTB_MBHM1_W]} + 1'b1;
+    for (c1 = 0; c1 < NUM_CH; c1 = c1 + 1) begin
+      if (rq_new_frame && (rq_ch_in == c1[FV_CH_W-1:0])) begin
+        fr_mode[c1]  <= sel_mode;
+        fr_count[c1] <= ((sel_mode == FV_RCM_CBR) || (sel_mode == FV_RCM_VBR)) && !sel_ovr;
+        fr_qpx[c1]   <= sel_qpx;
+        fr_qpmin[c1] <= sel_qpmin;
+        fr_qpmax[c1] <= sel_qpmax;
+        fr_dqp[c1]   <= sel_dqp;
+        fr_tgt[c1]   <= sel_tgt;
+        fr_gain[c1]  <= sel_gain;
+        fr_ovr[c1]   <= sel_ovr;
+        fr_qpv[c1]   <= sel_ftb[FV_FTB_QP_LSB+:FV_FTB_QP_W];
+        fr_mbw[c1]   <= {1'b0, sel_ftb[FV_FTB_MBWM1_LSB+:FV_FTB_MBWM1_W]} + 1'b1;
+        fr_mbh[c1]   <= {1'b0, sel_ftb[FV_FTB_MBHM1_LSB+:FV_FTB_MBHM1_W]} + 1'b1;
+      end
     end
-    if (rc_st == ST_FRM) fr_cnt <= fr_mbw * fr_mbh;
   end
 
-  integer t1;
-  integer t2;
+  // ---------------------------------------------------------------- tags of each channel
+  // A tag is fresh from its channel's first request under it until an IDR frame of that channel
+  // starts under another tag; size reports of tags that are not fresh are discarded.
+  reg [FV_TAG_N-1:0] tg_fresh;
+  reg [ FV_CH_W-1:0] tg_ch    [0:FV_TAG_N-1];
+  reg [        23:0] tg_tgt   [0:FV_TAG_N-1];  // RC_TGT_MB_X of the tag's frame
+  reg                tg_count [0:FV_TAG_N-1];  // the frame's sizes enter VBUF
+  reg                tg_vbr   [0:FV_TAG_N-1];  // the frame is coded in VBR mode
   genvar gt;
   generate
-    for (gt = 0; gt < FV_TAG_N; gt = gt + 1) begin : g_fresh
+    for (gt = 0; gt < FV_TAG_N; gt = gt + 1) begin : g_tag
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           tg_fresh[gt] <= 1'b0;
-        end else if (rq_new_frame) begin
+        end else if (rq_take) begin
           if (rq_tag_in == gt[FV_TAG_W-1:0]) tg_fresh[gt] <= 1'b1;
           else if (rq_idr && (tg_ch[gt] == rq_ch_in)) tg_fresh[gt] <= 1'b0;
+        end
+      end
+      // A frame's first request samples the registers; a resumed run's first request under a
+      // new tag takes the channel's frame record.
+      always @(posedge clk) begin
+        if (rq_take && (rq_tag_in == gt[FV_TAG_W-1:0])) begin
+          tg_ch[gt] <= rq_ch_in;
+          tg_tgt[gt] <= rq_frm0_in ? sel_tgt : fr_tgt[rq_ch_in];
+          tg_count[gt] <= rq_frm0_in ?
+              (((sel_mode == FV_RCM_CBR) || (sel_mode == FV_RCM_VBR)) && !sel_ovr) :
+              fr_count[rq_ch_in];
+          tg_vbr[gt] <= rq_frm0_in ? (sel_mode == FV_RCM_VBR) : (fr_mode[rq_ch_in] == FV_RCM_VBR);
         end
       end
     end
   endgenerate
 
+  // Row starts inside a group (doc/architecture.rst, coding-order position): with skew S (W when
+  // the rows are coded in turn) q(0, r) = sum over d = 1..r of Min(d S, W) + [d S <= W - 1].
+  wire [IDX_W-1:0] cur_w = {{(IDX_W - FV_MBX_W - 1) {1'b0}}, fr_mbw[rq_ch]};
+  wire [IDX_W-1:0] cur_h = {{(IDX_W - FV_MBY_W - 1) {1'b0}}, fr_mbh[rq_ch]};
+  wire [IDX_W-1:0] rs_s = (ROWS_IN_TURN != 0) ? cur_w : GROUP_SKEW[IDX_W-1:0];
+  wire [IDX_W-1:0] rs_s2 = {rs_s[IDX_W-2:0], 1'b0};
+  wire [IDX_W-1:0] rs_s3 = rs_s2 + rs_s;
+  reg  [IDX_W-1:0] rs_t1;  // Min(d S, W) + [d S <= W - 1], d = 1, 2, 3
+  reg  [IDX_W-1:0] rs_t2;
+  reg  [IDX_W-1:0] rs_t3;
+  reg  [IDX_W-1:0] fr_cnt;  // MBs of the frame
+
+  function [IDX_W-1:0] rs_term;
+    input [IDX_W-1:0] ds;
+    input [IDX_W-1:0] w;
+    begin
+      rs_term = ((ds < w) ? ds : w) + {{(IDX_W - 1) {1'b0}}, (ds < w)};
+    end
+  endfunction
 
   always @(posedge clk) begin
-    for (t1 = 0; t1 < FV_TAG_N; t1 = t1 + 1) begin
-      if (rq_new_frame && (rq_tag_in == t1[FV_TAG_W-1:0])) begin
-        tg_ch[t1]    <= rq_ch_in;
-        tg_mode[t1]  <= sel_mode;
-        tg_count[t1] <= ((sel_mode == FV_RCM_CBR) || (sel_mode == FV_RCM_VBR)) && !sel_ovr;
-        tg_qpx[t1]   <= sel_qpx;
-        tg_qpmin[t1] <= sel_qpmin;
-        tg_qpmax[t1] <= sel_qpmax;
-        tg_dqp[t1]   <= sel_dqp;
-        tg_tgt[t1]   <= sel_tgt;
-        tg_gain[t1]  <= sel_gain;
-        tg_ovr[t1]   <= sel_ovr;
-        tg_dqpv[t1]  <= sel_ftb[FV_FTB_QP_LSB+:FV_FTB_QP_W];
-      end
+    if (rc_st == ST_FRM) begin
+      rs_t1  <= rs_term(rs_s, cur_w);
+      rs_t2  <= rs_term(rs_s2, cur_w);
+      rs_t3  <= rs_term(rs_s3, cur_w);
+      fr_cnt <= fr_mbw[rq_ch] * fr_mbh[rq_ch];
     end
   end
 
@@ -292,48 +331,126 @@ module fv_rc #(
   reg [VB_W-1:0] ch_vbuf[0:NUM_CH-1];  // VBUF
   reg [IDX_W-1:0] ch_ndone[0:NUM_CH-1];  // N_DONE
   reg [IDX_W-1:0] ch_nb[0:NUM_CH-1];  // index of the next frame's first MB
+  reg [IDX_W-1:0] ch_lim[0:NUM_CH-1];  // sizes up to this index may be counted at any time
+  reg [NUM_CH-1:0] ch_limv;  // ch_lim holds
   reg [5:0] ch_qprev[0:NUM_CH-1];  // QP_PREV
   reg [5:0] ch_qslc[0:NUM_CH-1];  // QP_SLICE
   reg [NUM_CH-1:0] ch_first;  // FIRST
 
-  wire [VB_W-1:0] cur_vbuf = ch_vbuf[rq_ch];
-  wire [IDX_W-1:0] cur_ndone = ch_ndone[rq_ch];
-  wire [5:0] cur_qprev = ch_qprev[rq_ch];
-  wire [5:0] cur_qslc = ch_qslc[rq_ch];
-  wire cur_first = ch_first[rq_ch];
-
   // Size queues
-  wire sq_rd;
-  wire [SQ_W-1:0] sq_rd_data;
   wire [NUM_CH*LVL_W-1:0] sq_level;
-  reg [LVL_W-1:0] sq_cur_level;
+  reg [LVL_W-1:0] rq_level;  // queued sizes of the request's channel
   integer kl;
   always @* begin
-    sq_cur_level = {LVL_W{1'b0}};
+    rq_level = {LVL_W{1'b0}};
     for (kl = 0; kl < NUM_CH; kl = kl + 1) begin
-      if (rq_ch == kl[FV_CH_W-1:0]) sq_cur_level = sq_level[kl*LVL_W+:LVL_W];
+      if (rq_ch == kl[FV_CH_W-1:0]) rq_level = sq_level[kl*LVL_W+:LVL_W];
     end
   end
 
-  // K rule: sizes still to count before this row's QP
-  wire [IDX_W-1:0] rc_gap = rq_g - cur_ndone;  // signed difference
-  wire             rc_need = !rc_gap[IDX_W-1] && (rc_gap >= FV_RC_K[IDX_W-1:0]);
-  assign sq_rd = (rc_st == ST_CNT) && rc_need && (sq_cur_level != {LVL_W{1'b0}});
+  // K rule of the request: sizes still to count before this row's QP
+  wire [IDX_W-1:0] rc_gap = rq_g - ch_ndone[rq_ch];  // signed difference
+  wire rc_need = !rc_gap[IDX_W-1] && (rc_gap >= FV_RC_K[IDX_W-1:0]);
+  wire seq_rd = (rc_st == ST_CNT) && rc_need && (rq_level != {LVL_W{1'b0}});
+
+  // Background counting, beside the request sequence: in a cycle without a read of the
+  // sequence, the oldest queued size of the lowest channel whose N_DONE is at most its counting
+  // limit, one size per cycle (a size read in the previous cycle and not yet added counts as
+  // done). The channel of a request in progress and a channel being reset are left to the
+  // sequence.
+  wire [IDX_W-1:0] bg_gap[0:NUM_CH-1];  // limit minus N_DONE, signed
+  wire [NUM_CH-1:0] bg_ok;  // the channel's oldest queued size may be counted
+  reg bg_add_q;  // the read data is a background size
+  reg [FV_CH_W-1:0] bg_ch_q;  // its channel
+  genvar gb;
+  generate
+    for (gb = 0; gb < NUM_CH; gb = gb + 1) begin : g_bg
+      assign bg_gap[gb] = ch_lim[gb] - ch_ndone[gb];
+      // N_DONE <= limit, with the size in flight of this channel counted
+      assign bg_ok[gb] = !bg_gap[gb][IDX_W-1] &&
+                         !(bg_add_q && (bg_ch_q == gb[FV_CH_W-1:0]) && (bg_gap[gb] == 16'd0));
+    end
+  endgenerate
+
+  reg                   bg_any;
+  reg     [FV_CH_W-1:0] bg_sel;
+  integer               kb;
+  always @* begin
+    bg_any = 1'b0;
+    bg_sel = {FV_CH_W{1'b0}};
+    for (kb = NUM_CH - 1; kb >= 0; kb = kb - 1) begin
+      if (ch_limv[kb] && (sq_level[kb*LVL_W+:LVL_W] != {LVL_W{1'b0}}) && bg_ok[kb] &&
+          !((rc_st != ST_IDLE) && (rq_ch == kb[FV_CH_W-1:0])) &&
+          !(rq_take && (rq_ch_in == kb[FV_CH_W-1:0]))) begin
+        bg_any = 1'b1;
+        bg_sel = kb[FV_CH_W-1:0];
+      end
+    end
+  end
+  wire bg_rd = bg_any && !seq_rd;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bg_add_q <= 1'b0;
+    else bg_add_q <= bg_rd;
+  end
+
+  always @(posedge clk) begin
+    if (bg_rd) bg_ch_q <= bg_sel;
+  end
+
+  wire [FV_CH_W-1:0] k_ch = bg_add_q ? bg_ch_q : rq_ch;  // channel of the size read
+  wire sq_rd = seq_rd || bg_rd;
+  wire [FV_CH_W-1:0] sq_rd_ch = seq_rd ? rq_ch : bg_sel;
+  wire [SQ_W-1:0] sq_rd_data;
 
   // Counting one size: VBUF = SAT36(VBUF + D); VBR: not below zero
+  wire [VB_W-1:0] cnt_vbuf = ch_vbuf[k_ch];
   wire [D_W-1:0] cnt_d = sq_rd_data[0+:D_W];
   wire cnt_count = sq_rd_data[D_W];
   wire cnt_vbr = sq_rd_data[D_W+1];
-  wire [VB_W:0] cnt_sum = {cur_vbuf[VB_W-1], cur_vbuf} + {{(VB_W + 1 - D_W) {cnt_d[D_W-1]}}, cnt_d};
+  wire [VB_W:0] cnt_sum = {cnt_vbuf[VB_W-1], cnt_vbuf} + {{(VB_W + 1 - D_W) {cnt_d[D_W-1]}}, cnt_d};
   wire [VB_W-1:0] cnt_sat = (cnt_sum[VB_W] != cnt_sum[VB_W-1]) ?
                             (cnt_sum[VB_W] ? VB_MIN : VB_MAX) : cnt_sum[VB_W-1:0];
   wire [VB_W-1:0] cnt_new = (cnt_vbr && cnt_sat[VB_W-1]) ? {VB_W{1'b0}} : cnt_sat;
+  wire cnt_add = (rc_st == ST_ADD) || bg_add_q;
+
+  // ---------------------------------------------------------------- next row start
+  // The row of the request is row r of its group; the channel's next row start is row r + 1 of
+  // the group, or row 0 of the next group (the next frame's first MB after the last group).
+  reg [IDX_W-1:0] nx_grp;  // index of the group's first MB
+  reg [2:0] nx_rows;  // rows of the group
+  reg [1:0] nx_r;  // row of the request in its group
+  reg [IDX_W-1:0] nx_q;  // index of the next row start
+
+  wire [1:0] ix_r = rq_mby[1:0];
+  wire [  IDX_W-1:0] ix_rs = (ix_r == 2'd1) ? fr_rs1[rq_ch] : (ix_r == 2'd2) ? fr_rs2[rq_ch] :
+                             (ix_r == 2'd3) ? fr_rs3[rq_ch] : {IDX_W{1'b0}};
+  wire [IDX_W-1:0] ix_g0 = {{(IDX_W - FV_MBY_W) {1'b0}}, rq_mby[FV_MBY_W-1:2], 2'b00};
+  wire [IDX_W-1:0] ix_left = cur_h - ix_g0;  // rows from the group's first row on
+  wire [  IDX_W-1:0] nx_rs = (nx_r == 2'd0) ? fr_rs1[rq_ch] : (nx_r == 2'd1) ? fr_rs2[rq_ch] :
+                             fr_rs3[rq_ch];
+  wire [IDX_W-1:0] nx_w2 = {cur_w[IDX_W-2:0], 1'b0};
+  wire [  IDX_W-1:0] nx_span = (nx_rows == 3'd4) ? {cur_w[IDX_W-3:0], 2'b00} :
+                               (nx_rows == 3'd3) ? nx_w2 + cur_w :
+                               (nx_rows == 3'd2) ? nx_w2 : cur_w;
+
+  always @(posedge clk) begin
+    if (rc_st == ST_IDX) begin
+      rq_g    <= fr_base[rq_ch] + {{(IDX_W - FV_POS_W) {1'b0}}, rq_pos};
+      nx_grp  <= fr_base[rq_ch] + {{(IDX_W - FV_POS_W) {1'b0}}, rq_pos} - ix_rs;
+      nx_rows <= (ix_left >= 16'd4) ? 3'd4 : ix_left[2:0];
+      nx_r    <= ix_r;
+    end
+    if (rc_st == ST_NXT) begin
+      nx_q <= ({1'b0, nx_r} + 3'd1 < nx_rows) ? nx_grp + nx_rs : nx_grp + nx_span;
+    end
+  end
 
   // ---------------------------------------------------------------- multiply and QP
-  wire ml_busy;
-  wire ml_done;
+  wire             ml_busy;
+  wire             ml_done;
   wire [VB_W+23:0] ml_p;
-  wire ml_start = (rc_st == ST_CNT) && !rc_need && tg_count[rq_tag];
+  wire             ml_start = (rc_st == ST_CNT) && !rc_need && fr_count[rq_ch];
 
   fv_rc_mul #(
     .A_W(VB_W),
@@ -342,8 +459,8 @@ module fv_rc #(
     .clk  (clk),
     .rst_n(rst_n),
     .start(ml_start),
-    .a    (cur_vbuf),
-    .b    (tg_gain[rq_tag]),
+    .a    (ch_vbuf[rq_ch]),
+    .b    (fr_gain[rq_ch]),
     .busy (ml_busy),
     .done (ml_done),
     .p    (ml_p)
@@ -362,13 +479,14 @@ module fv_rc #(
   end
 
   reg  [7:0] rc_qp;  // QP being formed, 8-bit signed
-  wire [7:0] rc_qpx = {2'd0, tg_qpx[rq_tag]};
-  wire [7:0] rc_min = {2'd0, tg_qpmin[rq_tag]};
-  wire [7:0] rc_max = {2'd0, tg_qpmax[rq_tag]};
-  wire [7:0] rc_prev = {2'd0, cur_qprev};
-  wire [7:0] rc_dqp = {4'd0, tg_dqp[rq_tag]};
-  wire [7:0] rc_slc = {2'd0, cur_qslc};
+  wire [7:0] rc_qpx = {2'd0, fr_qpx[rq_ch]};
+  wire [7:0] rc_min = {2'd0, fr_qpmin[rq_ch]};
+  wire [7:0] rc_max = {2'd0, fr_qpmax[rq_ch]};
+  wire [7:0] rc_prev = {2'd0, ch_qprev[rq_ch]};
+  wire [7:0] rc_dqp = {4'd0, fr_dqp[rq_ch]};
+  wire [7:0] rc_slc = {2'd0, ch_qslc[rq_ch]};
   wire [7:0] rc_sum_q = rc_qpx + rc_dq_q;
+  wire       rc_cnt_f = fr_count[rq_ch];
 
   // Clip3(lo, hi, x) on 8-bit signed values
   function [7:0] clip3;
@@ -385,35 +503,35 @@ module fv_rc #(
   always @(posedge clk) begin
     case (rc_st)
       ST_QP0: begin
-        if (tg_ovr[rq_tag]) rc_qp <= {2'd0, tg_dqpv[rq_tag]};
-        else if (!tg_count[rq_tag]) rc_qp <= ($signed(rc_qpx) > 51) ? 8'd51 : rc_qpx;
+        if (fr_ovr[rq_ch]) rc_qp <= {2'd0, fr_qpv[rq_ch]};
+        else if (!rc_cnt_f) rc_qp <= ($signed(rc_qpx) > 51) ? 8'd51 : rc_qpx;
         else rc_qp <= clip3(rc_min, rc_max, rc_sum_q);
       end
       ST_QP1: begin
-        if (tg_count[rq_tag] && !cur_first)
-          rc_qp <= clip3(rc_prev - rc_dqp, rc_prev + rc_dqp, rc_qp);
+        if (rc_cnt_f && !ch_first[rq_ch]) rc_qp <= clip3(rc_prev - rc_dqp, rc_prev + rc_dqp, rc_qp);
       end
       ST_QP2: begin
-        if (tg_count[rq_tag] && !rq_slc0) rc_qp <= clip3(rc_slc - 8'd12, rc_slc + 8'd12, rc_qp);
+        if (rc_cnt_f && !rq_slc0) rc_qp <= clip3(rc_slc - 8'd12, rc_slc + 8'd12, rc_qp);
       end
       default: ;
     endcase
   end
 
-
   // ---------------------------------------------------------------- state sequence
   always @* begin
     rc_st_nxt = rc_st;
     case (rc_st)
-      ST_IDLE: if (sch_rc_rq_valid) rc_st_nxt = sch_rc_rq_data[FV_RCQ_FRM0_LSB] ? ST_FRM : ST_IDX;
+      ST_IDLE: if (sch_rc_rq_valid) rc_st_nxt = rq_frm0_in ? ST_FRM : ST_IDX;
       ST_FRM:  rc_st_nxt = ST_BASE;
-      ST_BASE: rc_st_nxt = ST_IDX;
-      ST_IDX:  rc_st_nxt = ST_CNT;
+      ST_BASE: rc_st_nxt = ST_ROW3;
+      ST_ROW3: rc_st_nxt = ST_IDX;
+      ST_IDX:  rc_st_nxt = ST_NXT;
+      ST_NXT:  rc_st_nxt = ST_CNT;
       ST_CNT: begin
         if (rc_need) begin
-          if (sq_cur_level != {LVL_W{1'b0}}) rc_st_nxt = ST_ADD;
+          if (seq_rd) rc_st_nxt = ST_ADD;
         end else begin
-          rc_st_nxt = tg_count[rq_tag] ? ST_MUL : ST_QP0;
+          rc_st_nxt = rc_cnt_f ? ST_MUL : ST_QP0;
         end
       end
       ST_ADD:  rc_st_nxt = ST_CNT;
@@ -431,16 +549,20 @@ module fv_rc #(
     else rc_st <= rc_st_nxt;
   end
 
-  // Index of the row's first MB (after the frame record is in place)
+  // Frame base and row starts: an IDR frame starts at index 0; the next frame follows this
+  // one's MBs
+  integer c2;
   always @(posedge clk) begin
-    if (rc_st == ST_IDX) rq_g <= tg_base[rq_tag] + {{(IDX_W - FV_POS_W) {1'b0}}, rq_pos};
-  end
-
-  // Frame base: an IDR frame starts at index 0; the next frame follows this one's MBs
-  always @(posedge clk) begin
-    for (t2 = 0; t2 < FV_TAG_N; t2 = t2 + 1) begin
-      if (rq_new_frame && (rq_tag_in == t2[FV_TAG_W-1:0])) begin
-        tg_base[t2] <= rq_idr ? {IDX_W{1'b0}} : ch_nb[rq_ch_in];
+    for (c2 = 0; c2 < NUM_CH; c2 = c2 + 1) begin
+      if (rq_new_frame && (rq_ch_in == c2[FV_CH_W-1:0])) begin
+        fr_base[c2] <= rq_idr ? {IDX_W{1'b0}} : ch_nb[rq_ch_in];
+      end
+      if (rq_ch == c2[FV_CH_W-1:0]) begin
+        if (rc_st == ST_BASE) begin
+          fr_rs1[c2] <= rs_t1;
+          fr_rs2[c2] <= rs_t1 + rs_t2;
+        end
+        if (rc_st == ST_ROW3) fr_rs3[c2] <= fr_rs2[c2] + rs_t3;
       end
     end
   end
@@ -453,9 +575,11 @@ module fv_rc #(
         ch_vbuf[c]  <= {VB_W{1'b0}};
         ch_ndone[c] <= {IDX_W{1'b0}};
         ch_nb[c]    <= {IDX_W{1'b0}};
+        ch_lim[c]   <= {IDX_W{1'b0}};
         ch_qprev[c] <= 6'd0;
         ch_qslc[c]  <= 6'd0;
       end
+      ch_limv  <= {NUM_CH{1'b0}};
       ch_first <= {NUM_CH{1'b1}};
     end else begin
       for (c = 0; c < NUM_CH; c = c + 1) begin
@@ -463,9 +587,14 @@ module fv_rc #(
           ch_vbuf[c]  <= {VB_W{1'b0}};
           ch_ndone[c] <= {IDX_W{1'b0}};
           ch_nb[c]    <= {IDX_W{1'b0}};
-        end else if (rq_ch == c[FV_CH_W-1:0]) begin
-          if (rc_st == ST_BASE) ch_nb[c] <= tg_base[rq_tag] + fr_cnt;
-          if (rc_st == ST_ADD) begin
+          ch_limv[c]  <= 1'b0;
+        end else begin
+          if ((rq_ch == c[FV_CH_W-1:0]) && (rc_st == ST_BASE)) ch_nb[c] <= fr_base[c] + fr_cnt;
+          if ((rq_ch == c[FV_CH_W-1:0]) && (rc_st == ST_CNT)) begin
+            ch_lim[c]  <= nx_q - FV_RC_K[IDX_W-1:0];
+            ch_limv[c] <= 1'b1;
+          end
+          if (cnt_add && (k_ch == c[FV_CH_W-1:0])) begin
             if (cnt_count) ch_vbuf[c] <= cnt_new;
             ch_ndone[c] <= ch_ndone[c] + 1'b1;
           end
@@ -486,6 +615,7 @@ module fv_rc #(
   // ---------------------------------------------------------------- size reports
   reg                    sz_v1;
   reg [    FV_TAG_W-1:0] sz_tag1;
+  reg [     FV_CH_W-1:0] sz_ch1;
   reg [FV_MB_BITS_W-1:0] sz_bits1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -496,6 +626,7 @@ module fv_rc #(
   always @(posedge clk) begin
     if (vlc_rc_sz_valid) begin
       sz_tag1  <= vlc_rc_sz_data[FV_RCS_TAG_LSB+:FV_RCS_TAG_W];
+      sz_ch1   <= vlc_rc_sz_data[FV_RCS_CH_LSB+:FV_RCS_CH_W];
       sz_bits1 <= vlc_rc_sz_data[FV_RCS_BITS_LSB+:FV_RCS_BITS_W];
     end
   end
@@ -515,10 +646,10 @@ module fv_rc #(
     .clk     (clk),
     .rst_n   (rst_n),
     .wr_en   (sz_wr),
-    .wr_ch   (tg_ch[sz_tag1]),
-    .wr_data ({tg_mode[sz_tag1] == FV_RCM_VBR, tg_count[sz_tag1], sz_d}),
+    .wr_ch   (sz_ch1),
+    .wr_data ({tg_vbr[sz_tag1], tg_count[sz_tag1], sz_d}),
     .rd_en   (sq_rd),
-    .rd_ch   (rq_ch),
+    .rd_ch   (sq_rd_ch),
     .rd_data (sq_rd_data),
     .flush   (rq_idr),
     .flush_ch(rq_ch_in),
@@ -528,8 +659,6 @@ module fv_rc #(
   wire rc_unused = &{
     1'b0,
     ml_busy,
-    rq_frm0,
-    vlc_rc_sz_data[FV_RCS_CH_LSB+:FV_RCS_CH_W],
     vlc_rc_sz_data[FV_RCS_POS_LSB+:FV_RCS_POS_W],
     sel_ftb,
     ml_sh,

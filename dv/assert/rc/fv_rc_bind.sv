@@ -15,6 +15,6 @@ bind fv_rc fv_rc_chk #(
   .qp_ready(rc_sch_qp_ready),
   .qp_data (rc_sch_qp_data),
   .sq_wr   (sz_wr),
-  .sq_wr_ch(tg_ch[sz_tag1]),
+  .sq_wr_ch(sz_ch1),
   .sq_level(sq_level)
 );

@@ -1,0 +1,21 @@
++incdir+rtl/include
++incdir+dv/unit/common
++incdir+dv/unit/rc
+-f rtl/rc/rc.f
+dv/assert/common/fv_fifo_sync_chk.sv
+dv/assert/common/fv_fifo_async_chk.sv
+dv/assert/common/fv_sync_handshake_chk.sv
+dv/assert/common/fv_skid_chk.sv
+dv/assert/common/fv_credit_chk.sv
+dv/assert/common/fv_arb_rr_chk.sv
+dv/assert/common/fv_ram_sp_chk.sv
+dv/assert/common/fv_ram_1r1w_chk.sv
+dv/assert/common/fv_common_bind.sv
+dv/assert/rc/fv_rc_chk.sv
+dv/assert/rc/fv_rc_bind.sv
+dv/unit/common/fv_ut_pkg.sv
+dv/unit/rc/fv_rc_ut_defs_pkg.sv
+dv/unit/rc/fv_rc_ut_pkg.sv
+dv/unit/rc/fv_rc_if.sv
+dv/unit/rc/fv_rc_tb.sv
+dv/unit/rc/fv_rc_ut_dpi.cpp
