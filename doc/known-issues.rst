@@ -20,7 +20,7 @@ Built but not yet instantiated in ``fv_venc``: tq (transform, quantization, reco
 datapath; unit tests ``fv_tq_blk4``, ``fv_tq_mb``), ec (CAVLC coder, NAL header, emulation
 prevention and ring blocks; unit tests ``fv_vlc_res``, ``fv_vlc``, ``fv_vlc_pack``, ``fv_vlc_pack_hdr``; the
 packer's top is not built), refc (sliding reference cache; no unit test yet), ime (coarse integer search;
-no unit test yet), dbf (deblocking filter; unit tests ``fv_dbf``, ``fv_dbf_sensor``). The memory port's unit testbench is not registered yet. None of
+no unit test yet), dbf (deblocking filter; unit tests ``fv_dbf``, ``fv_dbf_sensor``). None of
 these has been timed by synthesis on its own except those named under missed targets.
 
 - sched: without the pipeline units a CH_ABORT of a started frame does not complete
@@ -121,6 +121,13 @@ Weaknesses
 - Rate control: a resumed run's requests (FRM0 = 0 under a new tag) are specified in
   doc/rc.rst but not exercised by its unit test; the unit test's check that some request waited
   for the size of G - 32 depends on the seed (seed 66 does not reach it).
+- Memory-port unit testbench: not checked are the bucket refill by a CH_REG_DEPTH write, that
+  local completions are not charged, mem_sch_err_lost saturation, the latency table rows other
+  than the local completion, and the moment a CH_QOS change takes effect; a request already in
+  the port at its frame's abort is checked only as completed locally or matched on AXI.
+- Testbench code (dv/unit, dv/tests, dv/env) is not lint-clean under Verilator -Wall and slang
+  -Weverything (unused class members, sign conversions, constructor arguments named like
+  members); the lint target covers the RTL.
 - Line length (100 columns) is not checked by a tool; the format check does not enforce it.
 
 Missed targets

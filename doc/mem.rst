@@ -397,6 +397,10 @@ What was run
 * A smoke simulation outside the project (Verilator, random initial state, assertions bound):
   writes from all six write clients, reads from all seven read clients with a random-latency,
   cross-ID-reordering, back-pressuring AXI memory, SLVERR and DECERR regions, aborted-frame
-  reads and writes, and one regulator measurement, for both bus widths. It is not the unit
-  testbench (doc/testplan.rst, ``unit_mem_port``), which is written from this specification
-  by another engineer; nothing here is verified in full until that testbench passes.
+  reads and writes, and one regulator measurement, for both bus widths.
+* The unit testbench (dv/unit/mem; tests ``fv_mem_128``, ``fv_mem_64`` and their error,
+  clock-ratio and checker-break variants in dv/tests.list), written from this specification,
+  passes for both configurations: data of every read and write, outstanding limits, reserved
+  write slots, return-buffer bound, 4 KB rule, AxQOS, error routing and reports on every client,
+  drained aborted frames, regulators within 1.4% over 10,000 cycles, and R and W at 1.0000
+  beats per AXI cycle at 500 / 400 MHz (``make test``).

@@ -172,13 +172,24 @@ The hardest units have testbenches of their own; expected values come from the r
      - Test
      - Kind
      - Status
-   * - Memory port: 32 reads and 16 writes outstanding, cross-ID reordering, regulators, QoS,
-       reserved write credits, SLVERR/DECERR routing
-     - outstanding count at each limit; reordering depth; regulator empty and full; error on each
-       client
-     - ``unit_mem_port``
+   * - Memory port: 32 / 4 reads and 16 / 4 writes outstanding, one AXI ID per client,
+       return-buffer reservation, 4 KB bursts, cross-ID reordering, backpressure, reserved
+       write slots, regulators, QoS, R and W at one beat per AXI cycle, SLVERR/DECERR routing,
+       aborted frames drained, reset under traffic
+     - outstanding count at each limit; every return buffer full; reordering across IDs; a
+       client holding r_ready low; regulator empty and full; error on each client, read and
+       write; first error inside a burst; local completion with the bucket in debt
+     - ``fv_mem_128``, ``fv_mem_64``, ``fv_mem_128_err``, ``fv_mem_64_err``,
+       ``fv_mem_128_clk``, ``fv_mem_64_clk``
      - sv
-     - planned
+     - registered
+   * - Memory-port testbench checkers fail on a wrong expectation or stimulus (read and write
+       data, AXI matching, error codes, drop, reports, limits, shared slots, burst rules, QoS,
+       return buffers, rate, regulator, hang, idle, local-completion latency)
+     - one broken checker per run
+     - ``fv_mem_break_*`` (17 tests)
+     - sv
+     - registered
    * - Reference cache: belt fill, slide, padding, leases, B split, subsampled store
      - fill blocked by a lease; padding on all four edges; belt top clamped; group switch
      - ``unit_refc``
