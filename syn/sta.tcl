@@ -1,13 +1,16 @@
 # OpenSTA timing report of the synthesized netlist at the slow corner (make synth).
 # Environment: FV_LIBS (liberty files of the slow corner), FV_NETLIST, FV_TOP, FV_SDC, FV_REPORT.
 # Before placement the clock and reset networks are ideal and unbuffered, so this report times
-# the data paths; the layout flow gives the final figures.
+# the data paths only: the recovery and removal checks of the asynchronous resets, whose nets
+# are buffered only in the layout flow, are left out here; the layout flow gives the final
+# figures for them.
 foreach lib $::env(FV_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(FV_NETLIST)
 link_design $::env(FV_TOP)
 read_sdc $::env(FV_SDC)
+set sta_recovery_removal_checks_enabled 0
 
 set report $::env(FV_REPORT)
 puts "Writing $report"

@@ -37,9 +37,6 @@ module fv_rst_sync #(
     .sync_q(rst_sync_n)
   );
 
-  // The raw reset also gates the output directly: the assertion reaches the domain even before
-  // the chain has been cleared (the chain's flops start at any value at power-up, and a raw
-  // reset that is low from the start gives them no falling edge in simulation).
-  assign rst_out_n = test_en ? rst_in_n : (rst_sync_n & rst_in_n);
+  assign rst_out_n = test_en ? rst_in_n : rst_sync_n;
 
 endmodule
