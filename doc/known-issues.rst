@@ -20,7 +20,7 @@ Built but not yet instantiated in ``fv_venc``: tq (transform, quantization, reco
 datapath; unit tests ``fv_tq_blk4``, ``fv_tq_mb``), ec (CAVLC coder, NAL header, emulation
 prevention and ring blocks; unit tests ``fv_vlc_res``, ``fv_vlc``, ``fv_vlc_pack``, ``fv_vlc_pack_hdr``; the
 packer's top is not built), refc (sliding reference cache; no unit test yet), ime (coarse integer search;
-no unit test yet), dbf (deblocking filter; unit tests ``fv_dbf``, ``fv_dbf_sensor``). None of
+no unit test yet; its timing on its own is under missed targets), dbf (deblocking filter; unit tests ``fv_dbf``, ``fv_dbf_sensor``). None of
 these has been timed by synthesis on its own except those named under missed targets.
 
 - sched: without the pipeline units a CH_ABORT of a started frame does not complete
@@ -39,6 +39,10 @@ these has been timed by synthesis on its own except those named under missed tar
   STG_RD and STG_SEQ are not held (they belong to nal and vlc, not yet at the top level).
 - sched: CH_STATUS.BUSY can read 0 for a few cycles before CH_DESC_TAIL advances at the end of a
   status write.
+- refc and ime are not connected at the top level yet: with refc there, sch would dispatch MBs
+  and src and rfc would read the source and reference frames, while ime waits for nbr's
+  predictor; the top-level tests check the behaviour without the pipeline units
+  (doc/sched.rst) and are revised when the chain through nbr and rfn is connected.
 - refc: sensor-node B fills need 198 cycles per column with memory streaming at full rate (6
   tiles of 32 beats), no margin under the 200-cycle stage budget.
 - refc: the data of an SLVERR or DECERR fill read is written into the belt as returned; sch

@@ -2,8 +2,9 @@
 //   RECW and DBSV, write-response tracking per frame tag and the run-done report.
 // Function: the producer pushes burst jobs (DBJ_* record, the same layout in fv_dbf: address,
 //   beats, client, channel, tag, run-end marker) and, in the same order, the 16-byte words of
-//   each burst into a 64-word queue. The engine takes one job at a time: write request, then LEN + 1 beats
-//   (a word is one beat at 128 bits, two beats low half first at 64 bits), then the next job.
+//   each burst into a 64-word queue. The engine takes one job at a time: write request, then
+//   LEN + 1 beats (a word is one beat at 128 bits, two beats low half first at 64 bits), then
+//   the next job.
 //   Each write request counts for its tag until its response; a run-end marker arms its tag,
 //   and dbf_sch_done pulses once for an armed tag whose count is zero. dbm_sv_idle: no job
 //   queued or in progress and every DBSV write answered (a restore waits for it).

@@ -4,11 +4,11 @@
 //   beats of its staging slot body (slot offset 32 on), and executes the tagged commands of
 //   the pair stream: DATA_NC (data not counted in the MB size: mb_skip_run), MBEND (report
 //   the MB's counted bits with the argument in code), MBSEL (select the row context,
-//   code[1:0]), ROWBEG (start a row; takes a
-//   record from vlc_rb_*), QPD (record the carrier's insertion point), ALIGN (record an I_PCM
-//   alignment point: its body bit offset is written as entry i of the slot's I_PCM point
-//   table at slot offset 32 + 4i), ROWEND (flush the body, write the 32-byte header with a
-//   record from vlc_re_*, report the row to nal after the header's write response).
+//   code[1:0]), ROWBEG (start a row; takes a record from vlc_rb_*), QPD (record the carrier's
+//   insertion point), ALIGN (record an I_PCM alignment point: its body bit offset is written
+//   as entry i of the slot's I_PCM point table at slot offset 32 + 4i), ROWEND (flush the body,
+//   write the 32-byte header with a record from vlc_re_*, report the row to nal after the
+//   header's write response).
 // Pipeline: P1 bit position per row (one add) -> P2 left alignment (32-bit shift) -> P3
 //   placement in a 64-bit window (shift by the fill) -> P4 OR into the row's partial word,
 //   word out -> P5 beat assembly and write FIFO. One pair per cycle; a ROWEND takes

@@ -142,7 +142,8 @@ module fv_src #(
       $error("fv_src: the slot RAM layout needs 8 slots of 32 words of 128 bits");
       fv_src_illegal_parameter u_stop ();
     end
-    if ((FV_MRQ_LEN_W < 2) || (FV_STRIDE_W < FV_MBX_W + 4) || (FV_STRIDE_W < FV_MBY_W + 4)) begin : g_bad_fields
+    if ((FV_MRQ_LEN_W < 2) || (FV_STRIDE_W < FV_MBX_W + 4) || (FV_STRIDE_W < FV_MBY_W + 4))
+    begin : g_bad_fields
       $error("fv_src: field widths too small for the set-up arithmetic");
       fv_src_illegal_parameter u_stop ();
     end

@@ -269,7 +269,12 @@ module fv_src_asm #(
   assign mb_slot    = wr_addr_q[RAM_AW-1-:SLOT_W];
 
   wire as_unused = &{
-    1'b0, rr_valid, rr_data[0+:SLOT_W], rr_data[SLOT_W+3+:3], rr_data[SLOT_W+6+:9], rr_data[SLOT_W+18],
+    1'b0,
+    rr_valid,
+    rr_data[0+:SLOT_W],
+    rr_data[SLOT_W+3+:3],
+    rr_data[SLOT_W+6+:9],
+    rr_data[SLOT_W+18],
     as_rec_s2[SLOT_W+6+:4], as_rec_s2[SLOT_W+15+:2]
   };
 
