@@ -16,9 +16,8 @@
 // Memory: single-beat writes (FV_CLI_STGW) from a write FIFO; the beat is offered in the cycle
 //   after its request's transfer. Write responses return in order (one AXI ID), so a FIFO of
 //   markers per write gives the row-done order.
-// Overflow: a body word beyond the slot end (the body starts at vlc_rb_bofs) is not
-//   written; the row is reported with vlc_rd_ovf = 1 (FSTAT STAGING_OVERFLOW by sch).
-// Handshakes: valid/ready on every interface; valid outputs come from registers or FIFOs.
+// Overflow: a body word beyond the slot end (body from vlc_rb_bofs) is not written; the row is
+//   reported with vlc_rd_ovf = 1. Handshakes: valid/ready, valids from registers or FIFOs.
 module fv_vlc_pack #(
   parameter integer DATA_W = 128,  // memory-port data width, 64 or 128
   parameter integer ADDR_W = 40,   // byte address width
