@@ -2,9 +2,9 @@
 //   RECW and DBSV, write-response tracking per frame tag and the run-done report.
 // Function: the producer pushes burst jobs (DBJ_* record, the same layout in fv_dbf: address,
 //   beats, client, channel, tag, run-end marker) and, in the same order, the 16-byte words of
-//   each burst into a 64-word queue. The engine takes one job at a time: write request, then
-//   LEN + 1 beats (a word is one beat at 128 bits, two beats low half first at 64 bits), then
-//   the next job.
+//   each burst into a 64-word queue (a RAM read ahead into a two-entry FIFO). The engine takes
+//   one job at a time: write request, then LEN + 1 beats (a word is one beat at 128 bits, two
+//   beats low half first at 64 bits), then the next job.
 //   Each write request counts for its tag until its response; a run-end marker arms its tag,
 //   and dbf_sch_done pulses once for an armed tag whose count is zero. dbm_sv_idle: no job
 //   queued or in progress and every DBSV write answered (a restore waits for it).
@@ -185,21 +185,66 @@ module fv_dbf_mem #(
     .level    (dbm_jb_level)
   );
 
+  // Word queue: 64 words in a RAM (fv_ram_1r1w: an array this size is a macro, not flip-flops),
+  // read ahead into a two-entry output FIFO so that the engine sees a registered word.
+  localparam integer WQ_DEPTH = 64;
+  localparam [6:0] WQ_FULL = WQ_DEPTH[6:0];
+
+  reg [6:0] dbm_wq_wp;  // write pointer, one bit more than the address
+  reg [6:0] dbm_wq_rp;  // read pointer
+  reg dbm_wq_rd_q;  // a RAM read is in flight (data in the next cycle)
+  wire [6:0] dbm_wq_cnt = dbm_wq_wp - dbm_wq_rp;  // words in the RAM not yet read
+  wire [1:0] dbm_pf_level;  // words in the output FIFO
+  wire dbm_pf_in_ready;
+  wire [127:0] dbm_wq_ram_q;
+  wire dbm_wq_push = dbm_wd_valid && dbm_wd_ready;
+  // Read ahead while the output FIFO, with the read in flight, has room
+  wire dbm_wq_rd = (dbm_wq_cnt != 7'd0) && (({1'b0, dbm_pf_level} + {2'b00, dbm_wq_rd_q}) < 3'd2);
+
+  assign dbm_wd_ready = (dbm_wq_cnt != WQ_FULL);
+  assign dbm_wd_level = dbm_wq_cnt + {5'd0, dbm_pf_level} + {6'd0, dbm_wq_rd_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dbm_wq_wp   <= 7'd0;
+      dbm_wq_rp   <= 7'd0;
+      dbm_wq_rd_q <= 1'b0;
+    end else begin
+      if (dbm_wq_push) dbm_wq_wp <= dbm_wq_wp + 7'd1;
+      if (dbm_wq_rd) dbm_wq_rp <= dbm_wq_rp + 7'd1;
+      dbm_wq_rd_q <= dbm_wq_rd;
+    end
+  end
+
+  fv_ram_1r1w #(
+    .WIDTH (128),
+    .DEPTH (WQ_DEPTH),
+    .ADDR_W(6)
+  ) u_wq_ram (
+    .clk    (clk),
+    .wr_en  (dbm_wq_push),
+    .wr_addr(dbm_wq_wp[5:0]),
+    .wr_data(dbm_wd_data),
+    .rd_en  (dbm_wq_rd),
+    .rd_addr(dbm_wq_rp[5:0]),
+    .rd_data(dbm_wq_ram_q)
+  );
+
   fv_fifo_sync #(
     .WIDTH  (128),
-    .DEPTH  (64),
-    .OUT_REG(1),
-    .LEVEL_W(7)
+    .DEPTH  (2),
+    .OUT_REG(0),
+    .LEVEL_W(2)
   ) u_wq (
     .clk      (clk),
     .rst_n    (rst_n),
-    .in_valid (dbm_wd_valid),
-    .in_ready (dbm_wd_ready),
-    .in_data  (dbm_wd_data),
+    .in_valid (dbm_wq_rd_q),
+    .in_ready (dbm_pf_in_ready),
+    .in_data  (dbm_wq_ram_q),
     .out_valid(dbm_wq_valid),
     .out_ready(dbm_wq_pop),
     .out_data (dbm_wq_data),
-    .level    (dbm_wd_level)
+    .level    (dbm_pf_level)
   );
 
   // ---------------------------------------------------------------- burst engine
@@ -395,8 +440,8 @@ module fv_dbf_mem #(
   assign dbf_sch_done_tag   = dbm_done_tag_q;
 
   // response codes are reported to sch by mem; the engine only counts responses
-  wire dbm_unused = &{1'b0, mem_recw_b_resp, mem_dbsv_b_resp, dbm_rt_valid, dbm_st_valid,
-                      dbm_rt_in_ready, dbm_st_in_ready, dbm_rt_level,
+  wire dbm_unused = &{1'b0, dbm_pf_in_ready, mem_recw_b_resp, mem_dbsv_b_resp, dbm_rt_valid,
+                      dbm_st_valid, dbm_rt_in_ready, dbm_st_in_ready, dbm_rt_level,
                       P_SR_X[0], P_SR_Y[0], B_SR_X[0], B_SR_Y[0], CFG_FME_EN[0]};
 
 endmodule
