@@ -19,7 +19,7 @@ the pipeline units). Unit tests: ``fv_src_128``, ``fv_src_64`` (src), ``fv_rc``,
 Built but not yet instantiated in ``fv_venc``: tq (transform, quantization, reconstruction
 datapath; unit tests ``fv_tq_blk4``, ``fv_tq_mb``), ec (CAVLC coder, NAL header, emulation
 prevention and ring blocks; unit tests ``fv_vlc_res``, ``fv_vlc``, ``fv_vlc_pack``, ``fv_vlc_pack_hdr``; the
-packer's top is not built), refc (sliding reference cache; no unit test yet), ime (coarse integer search;
+packer's top is not built), refc (sliding reference cache; unit tests ``fv_rfc_multicam``, ``fv_rfc_sensor``), ime (coarse integer search;
 no unit test yet; its timing on its own is under missed targets), dbf (deblocking filter; unit tests ``fv_dbf``, ``fv_dbf_sensor``). None of
 these has been timed by synthesis on its own except those named under missed targets.
 
@@ -51,7 +51,8 @@ these has been timed by synthesis on its own except those named under missed tar
   elements, so element 3 of every request lies one column right of the lease; ime discards it,
   but rfc reads a bank word there that a fill may write in the same cycle (doc/ime.rst, read
   requests); the interface and rfc need a change before ime and rfc are connected in the
-  sensor-node configuration.
+  sensor-node configuration. ``fv_rfc_sensor_srd_partial`` fails for this reason
+  (dv/tests.known_fail).
 - fme (refinement and fractional search): not built yet.
 - md (intra prediction and mode decision): not built yet.
 - mc (chroma fetch, luma and chroma motion compensation): not built yet.
@@ -132,6 +133,16 @@ Weaknesses
 - Testbench code (dv/unit, dv/tests, dv/env) is not lint-clean under Verilator -Wall and slang
   -Weverything (unused class members, sign conversions, constructor arguments named like
   members); the lint target covers the RTL.
+- refc, ideal memory: multi-camera P 273 and B 341 cycles per tile column with every tile row in
+  the frame (budget 800); sensor-node P 100, B 199 (budget 200), measured by ``fv_rfc_multicam``
+  and ``fv_rfc_sensor`` (``make test``).
+- refc at multi-camera: the next group's first fill read can come only after the previous group's
+  last release (3K + 1 >= NTC for P and B), so the group-switch race of the requirements is
+  reached only with its padding positions; the unit test sees reads of a segment during the next
+  one's fills at sensor-node only.
+- Verilator 5.052: nonblocking writes to one interface signal from a module process and from a
+  class (virtual interface) lose the module's write, and several variable part-select writes to
+  one vector in a time step keep only the last; testbenches drive each signal from one place.
 - Line length (100 columns) is not checked by a tool; the format check does not enforce it.
 
 Missed targets

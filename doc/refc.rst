@@ -449,3 +449,8 @@ cycles per column for the multi-camera P belt of a 6-row frame (6 tiles from rea
 generated: 6 x 17 + 10 x 6.1) and 76 cycles per column for the sensor-node P belt of its first
 row (2 tiles from read data, 1 generated), and block reads answered at edge t + 7 (t + 8 when a
 fill write won the arbitration).
+
+The unit tests ``fv_rfc_multicam`` and ``fv_rfc_sensor`` (dv/unit/refc), written from this page,
+doc/belt.rst and doc/interfaces.rst, run in ``make test``; with ideal memory they measure 273 (P)
+and 341 (B) cycles per tile column at multi-camera with every tile row in the frame, and 100 and
+199 at sensor-node.

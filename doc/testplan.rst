@@ -190,11 +190,16 @@ The hardest units have testbenches of their own; expected values come from the r
      - ``fv_mem_break_*`` (17 tests)
      - sv
      - registered
-   * - Reference cache: belt fill, slide, padding, leases, B split, subsampled store
-     - fill blocked by a lease; padding on all four edges; belt top clamped; group switch
-     - ``unit_refc``
+   * - Reference cache: fill order and addresses (only the reference frame's tiles, 4 KB rule),
+       padding on all four edges, leases (entry rule, 16 held, one segment held, release order),
+       fill rule, B split and ring restart, subsampled store, block-read latency, abort draining
+       to idle, reset under traffic, cycles per tile column with ideal memory
+     - belt tops clamped above and below the frame; frames narrower than the lease; I frames
+       between P and B; B after B; reads at lease and belt edges; abort mid-frame with reads
+       completed as zero data; sensor-node B reads partly outside the lease
+     - ``fv_rfc_multicam``, ``fv_rfc_sensor``, ``fv_rfc_sensor_srd_partial``
      - sv
-     - planned
+     - registered
    * - Coarse search: rhombus (P) and two windows (B), best two, predictor clamp
      - center clamped on each side; ties; window edges
      - ``unit_ime``

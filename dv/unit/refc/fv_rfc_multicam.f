@@ -1,0 +1,1 @@
+-f dv/unit/refc/fv_rfc_common.f

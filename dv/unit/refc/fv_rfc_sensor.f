@@ -1,0 +1,2 @@
++define+FV_RFC_UT_SENSOR
+-f dv/unit/refc/fv_rfc_common.f
