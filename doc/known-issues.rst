@@ -149,11 +149,16 @@ Missed targets
 ==============
 
 None measured so far: the throughput, latency and bandwidth targets are not measured yet (above).
-Units timed on their own at the slow corner against the 2 ns clock with syn/fv_unit.sdc (a
-quarter period of input and output delay), each by ``make synth SYNTH_TOP=<top>
-SYNTH_F=<file list> SYNTH_SDC=syn/fv_unit.sdc``: fv_tq_mb (rtl/tq/tq.f) worst slack +61.9 ps,
-fv_src (rtl/src/src.f) +761.2 ps, fv_rc (rtl/rc/rc.f) +941.9 ps. The other units have not been
-timed on their own.
+Timing at the slow corner against the clocks of the requirements, data paths only (the recovery
+and removal checks of the unbuffered reset nets wait for the layout flow, syn/sta.tcl):
+
+- ``make synth`` (fv_venc_multicam as connected now: register file, command processor, memory
+  port, source fetch, rate control): worst slack +379.6 ps; core 2 ns, AXI 2.5 ns, APB 10 ns.
+- Units on their own with syn/fv_unit.sdc (2 ns, a quarter period of input and output delay),
+  each by ``make synth SYNTH_TOP=<top> SYNTH_F=<file list> SYNTH_SDC=syn/fv_unit.sdc``:
+  fv_tq_mb (rtl/tq/tq.f) +61.9 ps, fv_src (rtl/src/src.f) +761.2 ps, fv_rc (rtl/rc/rc.f)
+  +666.4 ps, fv_rfc (rtl/refc/refc.f) +296.4 ps. The other units have not been timed on their
+  own yet.
 
 Checks not yet run
 ==================
@@ -165,5 +170,5 @@ Checks not yet run
 - mutants (30 one-line RTL faults): not run; they are drawn once the units exist.
 - pnr (layout of the smallest configuration, gate-level reset check): not run; it needs the
   whole design.
-- synth of the multi-camera configuration: runs (``make synth``), but while ``fv_venc`` holds
-  its outputs idle the netlist is nearly empty and its timing says nothing about the units.
+- synth of the multi-camera configuration covers the units at the top level only (above); the
+  sensor-node configuration is not synthesized.
