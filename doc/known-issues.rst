@@ -20,7 +20,7 @@ Built but not yet instantiated in ``fv_venc``: tq (transform, quantization, reco
 datapath; unit tests ``fv_tq_blk4``, ``fv_tq_mb``), ec (CAVLC coder, NAL header, emulation
 prevention and ring blocks; unit tests ``fv_vlc_res``, ``fv_vlc``, ``fv_vlc_pack``, ``fv_vlc_pack_hdr``; the
 packer's top is not built), refc (sliding reference cache; unit tests ``fv_rfc_multicam``, ``fv_rfc_sensor``), ime (coarse integer search;
-no unit test yet; its timing on its own is under missed targets), dbf (deblocking filter; unit tests ``fv_dbf``, ``fv_dbf_sensor``). None of
+no unit test yet), dbf (deblocking filter; unit tests ``fv_dbf``, ``fv_dbf_sensor``). None of
 these has been timed by synthesis on its own except those named under missed targets.
 
 - sched: without the pipeline units a CH_ABORT of a started frame does not complete
@@ -157,8 +157,8 @@ and removal checks of the unbuffered reset nets wait for the layout flow, syn/st
 - Units on their own with syn/fv_unit.sdc (2 ns, a quarter period of input and output delay),
   each by ``make synth SYNTH_TOP=<top> SYNTH_F=<file list> SYNTH_SDC=syn/fv_unit.sdc``:
   fv_tq_mb (rtl/tq/tq.f) +61.9 ps, fv_src (rtl/src/src.f) +761.2 ps, fv_rc (rtl/rc/rc.f)
-  +666.4 ps, fv_rfc (rtl/refc/refc.f) +296.4 ps. The other units have not been timed on their
-  own yet.
+  +666.4 ps, fv_rfc (rtl/refc/refc.f) +296.4 ps, fv_ime (rtl/ime/ime.f) +447.7 ps, fv_dbf
+  (rtl/dbf/dbf.f) +123.2 ps. The CAVLC coder (fv_vlc) has not been timed on its own yet.
 
 Checks not yet run
 ==================
