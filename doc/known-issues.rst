@@ -16,12 +16,16 @@ group-start event of the reference cache and never completes (doc/sched.rst, ope
 the pipeline units). Unit tests: ``fv_src_128``, ``fv_src_64`` (src), ``fv_rc``,
 ``fv_rc_narrow`` (rc).
 
-Built but not yet instantiated in ``fv_venc``: tq (transform, quantization, reconstruction
-datapath; unit tests ``fv_tq_blk4``, ``fv_tq_mb``), ec (CAVLC coder, NAL header, emulation
-prevention and ring blocks; unit tests ``fv_vlc_res``, ``fv_vlc``, ``fv_vlc_pack``, ``fv_vlc_pack_hdr``; the
-packer's top is not built), refc (sliding reference cache; unit tests ``fv_rfc_multicam``, ``fv_rfc_sensor``), ime (coarse integer search;
-no unit test yet), dbf (deblocking filter; unit tests ``fv_dbf``, ``fv_dbf_sensor``). None of
-these has been timed by synthesis on its own except those named under missed targets.
+Built but not yet instantiated in ``fv_venc``:
+
+- tq (transform, quantization, reconstruction datapath; unit tests ``fv_tq_blk4``, ``fv_tq_mb``);
+- ec (CAVLC coder, NAL header, emulation prevention and ring blocks; unit tests ``fv_vlc_res``,
+  ``fv_vlc``, ``fv_vlc_pack``, ``fv_vlc_pack_hdr``; the packer's top is not built);
+- refc (sliding reference cache; unit tests ``fv_rfc_multicam``, ``fv_rfc_sensor``);
+- ime (coarse integer search; no unit test yet);
+- dbf (deblocking filter; unit tests ``fv_dbf``, ``fv_dbf_sensor``).
+
+Their timing on their own is under missed targets.
 
 - sched: without the pipeline units a CH_ABORT of a started frame does not complete
   (ABORT_DONE is not raised: the group-start event stays offered and cannot be withdrawn); a
