@@ -33,9 +33,9 @@ Their timing on their own is under missed targets.
   stays 0 while the frame's tag is valid), against doc/sched.rst:
   ``fv_venc_top_rst_started_multicam`` and ``fv_venc_top_rst_started_sensor`` fail for this
   reason (dv/tests.known_fail).
-- sched: the MB sequencer, preemption, the belt offsets, retirement and frame completion have no
-  test in dv/tests.list; they need the pipeline units or a unit testbench of the command
-  processor.
+- sched: the MB sequencer, preemption, the belt offsets, retirement and frame completion are
+  tested by the unit testbench of the command processor (``fv_sch_cmd_*``, dv/unit/sched) only,
+  not at the top level.
 - sched: frames of one channel do not overlap in the pipeline: the next frame of a channel
   starts after the previous frame's status write response (the reference ordering), which
   loses the pipeline drain at each frame boundary of a single channel.
@@ -147,6 +147,12 @@ Weaknesses
 - Verilator 5.052: nonblocking writes to one interface signal from a module process and from a
   class (virtual interface) lose the module's write, and several variable part-select writes to
   one vector in a time step keep only the last; testbenches drive each signal from one place.
+- Command processor unit test: EDF order is checked at multi-camera only (two channels never
+  offer two real-time candidates at once); T_START is checked to within one tick; HDR of a
+  resumed run's table entry (0), RUNF and FRMF of rows-in-turn row events after the first, DEP
+  with DEPV = 0 and CH_REF_BYTES after a frame that did not end OK are not stated by the
+  specification and not checked; soft reset, FME_ON = 0 and a failing status write are not
+  exercised.
 - Line length (100 columns) is not checked by a tool; the format check does not enforce it.
 
 Missed targets

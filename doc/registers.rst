@@ -240,7 +240,8 @@ Deadlines, timer and regulators
 real-time descriptor carries an absolute deadline in ticks; deadlines are compared by the signed
 32-bit difference, so they stay correct across the wrap when they lie within 2^31 ticks of the
 timer. ``CH_DL_POLICY.LATE_SKIP`` chooses between coding a late frame (counted in
-``CH_DL_MISS``) and skipping a late non-reference frame.
+``CH_DL_MISS``) and skipping a late non-reference frame (counted there too, with FSTAT
+SKIPPED_LATE).
 
 The token-bucket regulator of a channel gains ``CH_REG_RATE`` / 256 bytes every core cycle, up
 to ``CH_REG_DEPTH`` bytes. Every AXI request of the channel (reads and writes, all clients) is

@@ -212,6 +212,24 @@ The hardest units have testbenches of their own; expected values come from the r
      - ``fv_tq_blk4``, ``fv_tq_mb``
      - cmd
      - registered
+   * - Command processor against the specification: coding order and every MB header field,
+       group-start events, row QP requests, table entries, descriptor fetch and checks, status
+       areas, EDF and WRR, preemption and resumption, abort, bus-error abort, staging
+       overflow, frame ordering, status registers, interrupt records
+     - short last groups, one-MB-wide, one-row, widest and tallest frames; slices of a row, a
+       group, the frame, the default; d16 -6 to +6; every FSTAT code; deadlines across the
+       signed wrap; quanta 1 to 3; a failing descriptor during a best-effort run; a dropped
+       fetched descriptor
+     - ``fv_sch_cmd_multicam``, ``fv_sch_cmd_sensor``
+     - sv
+     - registered
+   * - Command processor testbench self-test: a wrong row QP, wrong-sign motion reports, a
+       corrupted status word, a corrupted descriptor beat and a doubled fill report are reported
+     - one fault per test
+     - ``fv_sch_cmd_break_qp``, ``fv_sch_cmd_break_mot``, ``fv_sch_cmd_break_stat``,
+       ``fv_sch_cmd_break_fetch``, ``fv_sch_cmd_break_fill``
+     - sv
+     - registered
    * - Source fetch: crop, edge replication, NV12 and I420, 4 KB split, beat alignment, reads
        inside the picture rows, slot words and 4x4 averages against the model, slot order,
        r_ready rule, DROP and bus-error responses, reset under traffic, cycles per MB
