@@ -406,12 +406,14 @@ Run on this version:
   ``fv_ime`` with the parameters of each configuration: clean.
 - Yosys read_slang elaboration check of ``fv_ime`` in each configuration (the checks of
   syn/elab.tcl: no latch, no combinational loop, no undriven or multiply driven net): clean.
-- Synthesis of ``fv_ime`` alone with the project's ORFS settings (syn/config.mk, multi-camera
-  parameters, ``SRD_LAT`` = 1) and syn/fv_unit.sdc, OpenSTA on the synthesized netlist at the
-  slow corner (syn/sta.tcl; before placement, ideal clocks): worst setup slack +448 ps at the
-  2 ns clock, total negative slack 0; the worst path runs from ``ime_rfc_srd_ready`` (500 ps
-  input delay) through the stall decision and the shift array's step select to a PE's stage-1
-  register. 123,111 cells, 16,558 square micrometres.
+- ``make synth SYNTH_TOP=fv_ime SYNTH_F=rtl/ime/ime.f SYNTH_SDC=syn/fv_unit.sdc`` (multi-camera
+  parameters, ``SRD_LAT`` = 1; OpenSTA on the synthesized netlist at the slow corner, data
+  paths, ideal clocks): worst setup slack +447.7 ps at the 2 ns clock; the worst path runs from
+  ``ime_rfc_srd_ready`` (500 ps input delay) through the stall decision and the shift array's
+  step select to a PE's stage-1 register.
 
-Not run: the unit test ``unit_ime`` of doc/testplan.rst (not in dv/tests.list yet), the
-sensor-node synthesis, placement and routing.
+- Unit tests ``fv_ime_multicam``, ``fv_ime_sensor`` (SRD_LAT 1) and ``fv_ime_multicam_lat5``
+  (dv/unit/ime, ``make test``): every record field equal to the reference model, request rules
+  held, cycles per MB with ideal timing 111 / 178, 36 / 62 and 115 / 186 (P / B; I MBs 3).
+
+Not run: the sensor-node synthesis, placement and routing.

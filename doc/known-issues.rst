@@ -22,7 +22,8 @@ Built but not yet instantiated in ``fv_venc``:
 - ec (CAVLC coder, NAL header, emulation prevention and ring blocks; unit tests ``fv_vlc_res``,
   ``fv_vlc``, ``fv_vlc_pack``, ``fv_vlc_pack_hdr``; the packer's top is not built);
 - refc (sliding reference cache; unit tests ``fv_rfc_multicam``, ``fv_rfc_sensor``);
-- ime (coarse integer search; no unit test yet);
+- ime (coarse integer search; unit tests ``fv_ime_multicam``, ``fv_ime_sensor``,
+  ``fv_ime_multicam_lat5``);
 - dbf (deblocking filter; unit tests ``fv_dbf``, ``fv_dbf_sensor``).
 
 Their timing on their own is under missed targets.
@@ -153,6 +154,9 @@ Weaknesses
   with DEPV = 0 and CH_REF_BYTES after a frame that did not end OK are not stated by the
   specification and not checked; soft reset, FME_ON = 0 and a failing status write are not
   exercised.
+- Coarse search: at sensor-node the level clamp never decides a center (the belt interval is a
+  point in P and cannot straddle the level bound in B), and the horizontal level clamp never
+  decides one in either configuration; both act only on extreme predictors in the unit test.
 - Line length (100 columns) is not checked by a tool; the format check does not enforce it.
 
 Missed targets

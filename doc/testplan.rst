@@ -200,11 +200,16 @@ The hardest units have testbenches of their own; expected values come from the r
      - ``fv_rfc_multicam``, ``fv_rfc_sensor``, ``fv_rfc_sensor_srd_partial``
      - sv
      - registered
-   * - Coarse search: rhombus (P) and two windows (B), best two, predictor clamp
-     - center clamped on each side; ties; window edges
-     - ``unit_ime``
-     - sv
-     - planned
+   * - Coarse search: center (rounding, level, frame, belt clamps), P rhombus and B windows,
+       best two with tie-breaks, predictor query with FIN = 0 and the scoreboard wait, lease,
+       subsampled read rules and SRD_LAT, record fields against the model, reset under traffic,
+       cycles per MB with ideal timing
+     - every clamp on each side of each component in P and B; level-decided centers
+       (multi-camera); flat pictures (cost and distance ties); 14-bit extreme predictors; frames
+       one MB wide or high; sensor-node B elements outside the lease; SRD_LAT 1 and 5
+     - ``fv_ime_multicam``, ``fv_ime_sensor``, ``fv_ime_multicam_lat5``
+     - cmd
+     - registered
    * - Transform, quantization and reconstruction against the model: the block pipeline of the
        Intra4x4 loop and the MB datapath (every MB kind, carriers, I_PCM bound)
      - all QPs; intra and inter rounding; DC Hadamards; I_PCM within 200 bits of the bound;
