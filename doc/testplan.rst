@@ -258,9 +258,11 @@ The hardest units have testbenches of their own; expected values come from the r
      - ``fv_dbf``, ``fv_dbf_sensor``
      - cmd
      - registered
-   * - Deblocking threshold tables equal their generator's output
-     - alpha', beta', tC0' for every index
-     - ``fv_dbf_tab_gen``
+   * - Generated constant tables equal their generators' output (CAVLC code tables, deblocking
+       threshold tables)
+     - coeff_token, total_zeros, run_before, coded_block_pattern; alpha', beta', tC0' for every
+       index
+     - ``fv_vlc_tables_gen``, ``fv_dbf_tab_gen``
      - cmd
      - registered
    * - CAVLC coder: residual_block_cavlc, macroblock_layer of every MB kind, nC contexts,

@@ -5,10 +5,12 @@ ITU-T Rec. H.264, clause 9.2: Table 9-5 (coeff_token), Tables 9-7 and 9-8 (total
 blocks), Table 9-9 (a) (total_zeros of chroma DC 2x2 blocks), Table 9-10 (run_before); clause
 9.1.2, Table 9-4 (coded_block_pattern mapping of me(v), ChromaArrayType 1).
 The tables are typed below as the standard prints them (bit strings, first bit first).
-Usage, from the repository root: python3 rtl/ec/fv_vlc_tables.py, then format the three outputs
-(rtl/ec/fv_vlc_ctok.v, fv_vlc_ztab.v, fv_vlc_cbpt.v) with make format (the project's Verible flags).
+Usage, from the repository root: python3 rtl/ec/fv_vlc_tables.py [folder], then format the
+three outputs (rtl/ec/fv_vlc_ctok.v, fv_vlc_ztab.v, fv_vlc_cbpt.v, or those in the folder given)
+with the project's Verible flags (make format).
 """
 import os
+import sys
 
 # Table 9-5, one list per column (0<=nC<2, 2<=nC<4, 4<=nC<8, nC=-1); entry [TotalCoeff] is a
 # list indexed by TrailingOnes. The column 8<=nC is the 6-bit fixed-length code of the standard.
@@ -281,7 +283,9 @@ def self_check():
 
 if __name__ == "__main__":
     self_check()
-    here = os.path.dirname(os.path.abspath(__file__))
-    write_ctok(os.path.join(here, "fv_vlc_ctok.v"))
-    write_ztab(os.path.join(here, "fv_vlc_ztab.v"))
-    write_cbpt(os.path.join(here, "fv_vlc_cbpt.v"))
+    # Output folder: the first argument (the table check of dv/tests.list writes elsewhere and
+    # compares), else this file's folder.
+    out = sys.argv[1] if len(sys.argv) > 1 else os.path.dirname(os.path.abspath(__file__))
+    write_ctok(os.path.join(out, "fv_vlc_ctok.v"))
+    write_ztab(os.path.join(out, "fv_vlc_ztab.v"))
+    write_cbpt(os.path.join(out, "fv_vlc_cbpt.v"))
