@@ -17,15 +17,19 @@ Status
 ------
 
 The CAVLC coder (``fv_vlc`` and its submodules) is written, lint-clean in both shipped
-configurations and passes the designer's smoke simulations (below). Of the NAL packer, three
-building blocks are written and pass smoke simulations: the parameter-set and slice-header
-generator ``fv_nal_hdr``, the start-code and emulation-prevention stage ``fv_nal_ep`` and the
-bitstream ring writer ``fv_nal_ring``; the row joiner and the packer top (row queues, slice
-order, slot release, slice-done records) are not written yet (`NAL packer`_ fixes their
-interfaces and structure). Unit tests in ``make test``: ``fv_vlc_res`` (residual coder),
-``fv_vlc`` (the whole coder), ``fv_vlc_pack`` (bit packer and staging writer with fv_nal_ep and
-fv_nal_ring) and ``fv_vlc_pack_hdr`` (the same with fv_nal_hdr's parameter sets and slice
-headers).
+configurations and passes the designer's smoke simulations (below). The NAL packer (top
+``fv_nal``, file list ``rtl/ec/nal.f``) is written: sequencer, row joiner, bit packer and
+slice-table writer around the three earlier blocks ``fv_nal_hdr``, ``fv_nal_ep`` and
+``fv_nal_ring``; it is lint-clean (Verilator -Wall, slang) in both configurations, Yosys
+read_slang elaborates it without latch, loop or driver error, and it passes smoke simulations
+run in a private build folder (`NAL packer`_). It is not yet connected at the top level. Two
+limits are open: the slice-state save and restore of the context record's PK_* fields is not
+built (ring space is reserved per slice instead, `NAL packer`_, admission), and a slice
+dropped after some of its bytes entered ``fv_nal_ring`` (frame aborted mid-slice) advances the
+ring writer's internal offset past CH_BS_WR_PTR (`NAL packer`_, abort). Unit tests in ``make test``:
+``fv_vlc_res`` (residual coder), ``fv_vlc`` (the whole coder), ``fv_vlc_pack`` (bit packer and
+staging writer with fv_nal_ep and fv_nal_ring) and ``fv_vlc_pack_hdr`` (the same with
+fv_nal_hdr's parameter sets and slice headers); the packer top has no unit test yet.
 
 Block diagram
 -------------
@@ -312,42 +316,279 @@ table, 32-bit shift by up to 11 and OR); the 40-bit address add in P5 of fv_vlc_
 NAL packer
 ----------
 
-``fv_nal_hdr`` takes a request (SPS, PPS or slice; the frame-parameter and slice fields) and
-emits one syntax element per cycle as a pair, absent elements costing a cycle without a pair:
-SPS and PPS with the fixed values of doc/algorithms-coding.rst (frame cropping from the visible
-size), rbsp_trailing_bits from its own bit position; the slice NAL header byte and
-slice_header() (IDR, P and B variants, dec_ref_pic_marking, deblocking fields when the idc is
-not 1). ``fv_nal_ep`` sits on the byte stream: a holding register, the start code before a
-byte marked first, 0x03 before a byte of at most 3 after two zero bytes, the zero count
-restarting at each start code; its input ready depends only on its registers and the output
-ready.
+The packer works off the MB pipeline on the rows in staging memory. It takes the row-done
+records of fv_vlc (``vlc_nal_row``, FV_ROWR), packs each channel's rows in slice order into
+Annex B NAL units and writes them into the channel's bitstream ring (client BSW); it reads
+the slots through client STGR, releases each slot after reading it (``nal_sch_free``), writes
+the slice-table record and reports every slice to sch (``nal_sch_sdn``, FV_SDN) and every
+ring stall (``nal_sch_stall``). The syntax is that of doc/algorithms-coding.rst (bitstream;
+row staging and joining), the slot, ring and slice-table layouts those of doc/formats.rst.
 
-``fv_nal_ring`` writes one slice at a time. It keeps each channel's internal offset W,
-gathers the slice's bytes into a burst buffer that holds one 256-byte aligned block of the
-ring (a burst therefore never crosses a 256-byte boundary, nor the ring end), issues the burst
-only when its byte count fits the free space (RD_PTR - W - 1) mod S (the channel's stall
-event once per waiting burst), and reports the slice with the offset after its last byte
-after the response of its last burst. Its ring configuration inputs (base and size with the
-slice, the read pointers as a per-channel vector, the size-write pulse) are to be connected to
-the register file's copies, which doc/sched.rst leaves to the register file.
+::
 
-The rest is not written yet. Its interfaces are doc/interfaces.rst's (``vlc_nal_row`` is produced by
-fv_vlc as specified; ``nal_sch_free``, ``nal_sch_sdn``, ``nal_sch_stall``; clients STGR and
-BSW). Planned structure, following the architecture (section 7) and the context-RAM fields of
-doc/formats.rst (PK_*):
+    vlc_nal_row --> fv_nal_seq: row queue RAM {channel, slot}, channel choice (round robin),
+                    ring-space admission, slice order, join jobs, slot release, stall events
+                      |  header requests        | join jobs            | ring slice start
+                      v                         v                      |
+                   fv_nal_hdr             fv_nal_join <-- STGR reads   |
+                      |  pairs                  |  pairs               |
+                      +----------> mux <--------+                      |
+                                    |  (code, length, align, first, last)
+                                    v                                  v
+                   fv_nal_bpk (bytes) -> fv_nal_ep (start codes, 0x03) -> fv_nal_ring -> BSW
+                                                                       | slice report
+                                                                       v
+                                            fv_nal_stab: slice-table record (BSW), nal_sch_sdn
 
-* per-channel row queues (FV_ROWR records, one RAM, per-channel pointers), rows in raster order
-  per channel; a channel with a full ring is skipped, its packer state saved to the context;
-* ``fv_nal_hdr``: SPS, PPS (at IDR and on request) and slice header as pairs from the frame
-  parameters; ``fv_nal_join``: STGR reads of the row body and I_PCM table, the join of
-  doc/formats.rst (ue(pend + LEAD), se(ROW_QP - qp_prev) at QPD_POS, zero bits to the byte
-  boundary at each I_PCM point, final ue(pend), rbsp_slice_trailing_bits), through a packer like
-  fv_vlc_pack's P1..P4;
-* ``fv_nal_ep``: start codes and emulation prevention on the byte stream with the zero count
-  per channel (so it carries across the ring wrap and across row joins);
-* ``fv_nal_ring``: beats into the ring with wraparound (bursts of at most 256 bytes, never
-  across a 256-byte boundary), free space from CH_BS_RD_PTR, slice published and SLICE_DONE
-  after the last write response.
+.. list-table:: Modules of the packer
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Module
+     - Lines
+     - Function
+   * - ``fv_nal``
+     - 623
+     - packer top: the blocks below, pair-source multiplexer, NAL-unit and byte counts of the
+       ring slice, client BSW multiplexer (ring bursts, slice-table record), record packing
+   * - ``fv_nal_seq``
+     - 826
+     - row queue, channel choice, admission, slice sequencer, join jobs, slot release, stall
+       events, per-channel slot counter (STG_RD), slice index (SLICE_IDX) and ring offset
+   * - ``fv_nal_join``
+     - 457
+     - STGR reads of the I_PCM point table and the body, body chunks, inserted codes
+   * - ``fv_nal_bpk``
+     - 126
+     - pairs to NAL unit bytes, byte alignment, first and last marks
+   * - ``fv_nal_stab``
+     - 164
+     - slice-table record write, slice-done record, direct reports of discarded run ends
+   * - ``fv_nal_hdr``
+     - 365
+     - SPS, PPS and slice header as (code, length) pairs, one syntax element per cycle
+   * - ``fv_nal_ep``
+     - 89
+     - start codes and emulation prevention, one output byte per cycle
+   * - ``fv_nal_ring``
+     - 294
+     - ring writer: 256-byte block bursts, wraparound, free-space check against RD_PTR, slice
+       report after the last write response
+
+Line counts include headers, port lists, declarations and comments; fv_nal_seq has about 370
+lines of logic, the others less.
+
+Interfaces
+~~~~~~~~~~
+
+Those of doc/interfaces.rst (CAVLC, row staging and the NAL packer; memory-port clients STGR
+and BSW; frame-parameter table lookup; abort). Beside them fv_nal takes the register copies
+``sch_reg_ch_en`` (CH_CTRL.EN: its rising edge empties the channel's row queue and sets the
+slot counter to 0), ``sch_reg_stg_cnt`` (CH_STG_SLOT_CNT.COUNT), ``sch_reg_bs_base``,
+``sch_reg_bs_size``, ``sch_reg_bs_rd_ptr`` and ``sch_reg_bs_size_wr`` (the ring registers of
+doc/registers.rst, bitstream ring consumption). From the frame-parameter table entry of a
+row's tag it uses CH, FT, IDR, HDR, MBWM1, MBHM1, CROPW, CROPH, CQPO, FNUM, POC, IDRID, LEVEL
+(the SPS, PPS and slice-header fields), STGB and STGSZ (slot address), SLH (admission), STAB,
+STABN and DIDX (slice table). All STGR and BSW requests carry the row's channel and tag with
+TAGV = 1, so mem drops those of an aborted frame.
+
+Row queue and slice order
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each row record is written into one RAM word at {CH, STG} (fv_ram_1r1w, NUM_CH x 16 words of
+the record fields but END_QP) with a valid flag per word in registers; ``vlc_nal_row_ready`` is
+always 1, because a slot holds at most one record until the packer frees it. Per channel, the
+next row to pack is the one in slot STG_RD (context STG_RD): sch assigns slots cyclically in
+dispatch order, so slot order is raster order within each slice whatever the arrival order of
+the records. STG_RD advances modulo CH_STG_SLOT_CNT.COUNT after each row.
+
+Slots are freed in slot order: a joined row's slot after the last beat of its body (and I_PCM
+point table) has been received; an all-skipped or discarded row's slot at once, but only after
+the previous row's slot is freed. sch counts free slots and assigns them cyclically, so a slot
+freed out of order could be reassigned while the joiner still reads an older one.
+
+Admission
+~~~~~~~~~
+
+A channel whose next row starts a slice (FV_RWF_SLC_ROW0) is a candidate; a round-robin
+arbiter (fv_arb_rr) picks one, the sequencer reads its row record and the table entry of its
+tag and checks in five registered steps whether the ring has room for the slice:
+
+- bytes of the first row: B1 = floor((NBITS + 8 PCMN + 64) / 8) + 1 before emulation
+  prevention (the body, up to seven alignment bits per I_PCM point, the leading skip run,
+  the carrier's mb_qp_delta, a final skip run and the trailing bits), B1 + floor(B1 / 2) + 5
+  after it (at most one 0x03 per two input bytes, a start code);
+- each further row of a group slice (SLH = GROUP): at most STGSZ + W_mb + 8 input bytes (the
+  body never passes the slot), so R = (STGSZ + W_mb + 8) x 3/2 + 5 output bytes;
+- need = 192 (SPS, PPS and slice header with start codes and emulation prevention) +
+  B1 x 3/2 + 5, plus 3 R for a group slice;
+- free = (RD_PTR - W - 1) mod S, W the channel's ring offset (context PK_WP).
+
+The slice starts when need <= free, or when the ring is empty (free = S - 1: a slice fits in
+the ring by the rule of doc/formats.rst, bitstream ring). A frame slice (SLH = FRAME, real-time
+channels only) starts only on an empty ring. Otherwise the channel is passed over: its rows
+stay in staging and the arbiter moves to the next channel; ``nal_sch_stall`` is raised once per
+waiting slice (CH_STATUS.RING_STALL, interrupt RING_STALL). A started slice therefore never
+waits for ring space: fv_nal_ring's free-space check always passes, its own stall event is not
+used, and a full ring holds only its channel's packing (the requirement's channel switching)
+while other channels' packing and this channel's CAVLC into staging go on.
+
+Consequence for the context record (doc/formats.rst, context RAM): no slice is ever suspended,
+so the slice-state fields PK_SSTART, PK_ROWS, PK_SKIP, PK_QP, PK_ZEROS, PK_BITPOS, PK_ACC,
+PK_ACCN, PK_STATE, PK_BEATN, PK_INSL, PK_QPDONE, PK_PCMI and PK_BEAT are not kept; the packer
+keeps per channel only W (in fv_nal_ring, mirrored in fv_nal_seq), STG_RD and SLICE_IDX. A
+slice never spans a preemption point (frame slices are refused on best-effort channels,
+doc/sched.rst, frame start), so preemption needs no packer state either. The price: with
+group slices and rings of a few slot sizes, a channel waits for ring space before its ring is
+actually full (the reservation counts three further rows at slot size); frame slices wait
+for an empty ring. Building the suspend and resume of a slice (ring writer flush at a beat,
+PK_BEAT) is not done.
+
+Slice sequence
+~~~~~~~~~~~~~~
+
+1. Ring slice start (fv_nal_ring: channel, tag, CH_BS_BASE, CH_BS_SIZE); the ring slice holds
+   three NAL units when the frame's table entry has HDR = 1 and the slice's first row is MB
+   row 0, else one.
+2. Header requests to fv_nal_hdr: SPS and PPS (those three-unit slices), then the slice header
+   (first_mb_in_slice = MBY x W_mb by one 8 x 9 multiply, slice QP = ROW_QP of the first row,
+   frame_num, POC, idr_pic_id, deblocking fields from the table). The pair multiplexer takes
+   fv_nal_hdr's pairs until the last request has left fv_nal_hdr, then fv_nal_join's.
+3. Rows in slot order, each waiting for its record: a row of an aborted frame (``sch_abort`` of
+   its tag) or with RWF_OVF is discarded and the slice marked dropped; an all-skipped row
+   (LEAD >= W_mb) adds W_mb to pend; any other row becomes a join job with ue(pend + LEAD)
+   (P and B slices) and dqp = ROW_QP - qp_prev, after which pend = TRAIL and, with CARR,
+   qp_prev = ROW_QP (doc/formats.rst, joining rows). The slot address STGB + slot x STGSZ
+   (one 4 x 20 multiply) and the body offset 32 + 16 ceil(W_mb / 4) take one step each.
+4. After the row flagged SLC_LAST (or RUN_LAST, FRM_LAST), the slice-end job: ue(pend) when
+   pend > 0 in a P or B slice, then rbsp_slice_trailing_bits.
+5. The sequencer waits for the slice's report to be taken by sch, then updates W, SLICE_IDX
+   (0 at a slice that starts at MB row 0) and takes the next choice.
+
+A row outside any slice that is not a slice's first row, or whose frame is aborted at
+admission, is discarded; if it carries RUN_LAST, fv_nal_stab reports the run's end directly
+(ABT = 1, RLAST = 1, WPTR = W), so sch can retire the tag.
+
+fv_nal_join
+~~~~~~~~~~~
+
+Per row job: 3 cycles of set-up (ue(v) and se(v) codes: codeNum + 1 and a 16-bit highest-bit
+encoder), then the read plan: ceil(4 PCMN / beat) beats of the I_PCM point table at slot
+offset 32, then ceil(NBITS / 8 / beat) beats of the body, in bursts of at most 32 beats that
+never cross 4 KB, all requested at once (mem holds a request until its return buffer has room
+for the burst). Table beats go into an fv_ram_1r1w of ceil(PCMCAP / entries per beat) words
+(64 x 128 bits multi-camera, 12 x 64 bits sensor-node); body beats into one beat register. The
+walk keeps the body bit position and the bits to the next segment end; each segment end takes
+four steps (table read, candidate registers, minimum, distance): the next I_PCM point, the
+carrier's QPDP or NBITS. In the body, one chunk per cycle: the bits from the position to the
+end of its byte or to the segment end (at most 8), right aligned. At a QPDP end the se(dqp)
+pair, at an I_PCM point an align pair (length 0, pad to the byte boundary). ``jn_free`` pulses
+when every beat of the row has been received; ``jn_err`` when a beat returned an error (the
+slice is then dropped).
+
+fv_nal_bpk
+~~~~~~~~~~
+
+Stage A left-aligns the pair's code (shift by 32 - length); stage B places it after the fill of
+a 48-bit buffer (shift by at most 16) while one byte leaves per cycle into the output register.
+A pair is taken when the fill after the leaving byte is at most 16 bits; a pair marked first
+(a NAL unit header) only when the buffer is empty, and the next byte out is marked first; the
+byte that empties the buffer after a pair marked last is marked last. An align pair rounds the
+fill up to a multiple of 8 (the buffer bits beyond the fill are cleared on every placement).
+Since the slice header and the slice data share the buffer, the I_PCM alignment is taken from
+the real bit position of the RBSP.
+
+Bytes into the ring writer
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+fv_nal_ep inserts start codes and 0x03 bytes on the byte stream (its zero count runs across
+row joins and needs no save, since slices are never suspended); fv_nal_ring takes them with
+the last byte of the ring slice marked (``ep_out_last`` of its last NAL unit, counted in
+fv_nal). fv_nal counts the slice's bytes at that point (slice-table LEN).
+
+Slice done and slice table
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+fv_nal_ring reports the slice after the write response of its last burst. fv_nal_stab then,
+when the slice is not dropped and k < STAB_N, writes the 16-byte record at STAB + 16 k on BSW
+(one beat multi-camera, two beats sensor-node; all strobes; doc/formats.rst, slice table:
+RING_OFS = W at the slice start, LEN, MB = first_mb_in_slice and W_mb x rows, INFO = slice QP,
+SPS_PPS, LAST = FRM_LAST of the last row, DIDX), waits for its write response and offers
+FV_SDN (CH, TAG, WPTR, RLAST = RUN_LAST of the last row, ABT = dropped). Only then does the
+sequencer start another slice, so fv_nal_stab owns BSW exactly while the ring writer has
+nothing outstanding, and the write responses need no routing tag. The report reaches sch after
+the record's response, and sch raises SLICE_DONE after it has taken WPTR (doc/sched.rst), so
+the record is in memory before the interrupt.
+
+Abort
+~~~~~
+
+A slice is dropped when a row of it is discarded (aborted tag, overflowed row), when a read of
+it or a ring write of it returned an error, or when ``sch_abort`` of its tag is set at the
+ring writer's report. A dropped slice is still completed through fv_nal_ring (the slice-end
+job closes it; mem drops the writes of the aborted tag), has no slice-table record and is
+reported with ABT = 1, so sch does not move CH_BS_WR_PTR. Limit: fv_nal_ring sets its
+internal offset W to the offset after the dropped slice's bytes, so the channel's next slice
+is written after them and, when published, its WPTR covers the dropped bytes; frame slices
+of the channel also wait for an empty ring that can no longer come (RD_PTR cannot pass
+WR_PTR). The fix is a discard input of fv_nal_ring (W returns to the slice's first offset) and
+is listed in doc/known-issues.rst.
+
+Throughput and latency
+~~~~~~~~~~~~~~~~~~~~~~
+
+One byte per cycle into fv_nal_ring (fv_nal_ep's rate), one chunk of at most 8 body bits per
+cycle, so about one input byte per cycle on byte-aligned stretches and up to three chunks per
+byte across segment ends; fv_nal_ring holds its input k + 2 cycles per burst of k beats. Per
+slice, from the choice: about 9 cycles to admission, 20 cycles per header (SPS, PPS, slice),
+then per row 7 cycles of record read and job issue plus the first STGR read latency (fv_nal_join
+takes a row's job, and starts its reads, only after the previous row's last chunk, so the read
+latency is not hidden); the slice report follows the last ring write response and, with a
+record, one more write round trip, and the next slice starts only after it.
+These are the RTL structure's figures; the requirement's 2,500-cycle slice-done latency is
+not measured yet (it needs the top-level performance tests).
+
+Timing
+~~~~~~
+
+Designed for one 32-bit add per stage: the admission steps (one add or compare each, 30-bit),
+the slot multiply (4 x 20) and first_mb multiply (8 x 9) in their own steps, fv_nal_join's
+chunk path (a 23-bit compare of the bits left, a 16:1 byte multiplexer and an 8-bit shift)
+and its 23-bit walk add, fv_nal_bpk's placement (6-bit subtract, 48-bit shift by up to 16).
+``make synth`` has not been run on the packer.
+
+Verification of the packer
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run in a private build folder (not part of the project): fv_nal with
+fv_nal_chk and the common-cell checkers bound, against rows of random content (body bytes rich
+in 0x00 and 0x03, skip runs, carriers, up to three I_PCM points, all-skipped rows) staged in a
+memory model with random read gaps, write back-pressure and 5 to 65-cycle write responses;
+I, P and B frames with row, group and frame slices, SPS and PPS at IDR and on request, three
+channels (two at sensor-node) with rings of 2 to 5 KB, so that slices wrap and channels wait
+for space. The expected bytes of every slice come from the reference model's SPS, PPS and
+slice NAL writer (header, emulation prevention, start codes) over DPI-C, with the slice data
+joined in the testbench from doc/formats.rst; a software reader checks each published slice
+byte for byte in the ring, its slice-table record and WPTR, and moves RD_PTR after a random
+delay; slot releases are checked to come in slot order. Multi-camera and sensor-node
+parameters, random initial state (``--x-assign unique --x-initial unique``,
+``+verilator+rand+reset+2``): 12 seeds pass in each configuration. With one channel's reader
+stopped until the others have finished (3 seeds per configuration), the other channels
+completed all their frames while that ring stayed full. With a frame aborted while one of its
+slices is open, the dropped slice is reported with ABT = 1 and the run then fails on the
+channel's next slice or hangs waiting for an empty ring (the abort limit above; 3 seeds per
+configuration, all failing); with the discard input proposed for fv_nal_ring the same runs
+pass (4 seeds per configuration).
+
+Bound checker ``dv/assert/ec/fv_nal_chk.sv`` (bound to every fv_nal by
+``dv/assert/ec/fv_nal_bind.sv``): stream stability of the slice-done record, the STGR and BSW
+requests and beats, the join jobs, header requests, both pair sources, the byte streams and
+the ring slice start; the row stream always ready, each record for a slot not held, each
+release of a held slot; pair lengths; the pair source leaving fv_nal_hdr only when it holds no
+pair; no more read beats than requested; write beats after their request, w_last on the
+request's final beat, responses never ahead of bursts, strobes never all low; no STGR burst
+across 4 KB and no BSW burst across a 256-byte boundary; WPTR inside the ring; cover points on
+stalls, back-pressure, dropped slices and alignment pairs.
 
 Verification
 ------------

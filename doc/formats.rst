@@ -354,10 +354,11 @@ Each channel writes its Annex B byte stream into one ring:
   bytes RD_PTR .. WR_PTR - 1 (cyclically) and then advances RD_PTR; it never moves RD_PTR past
   WR_PTR. The ring is empty when RD_PTR = WR_PTR.
 - The packer writes at its internal offset *W* (context PK_WP), which runs ahead of WR_PTR by
-  the bytes of the slice in progress. Free space is ``(RD_PTR - W - 1) mod S``. A write burst of
-  *n* bytes at *W* is issued only when *n* <= free space; otherwise packing of that channel waits
-  (``CH_STATUS.RING_STALL``, interrupt RING_STALL) while other channels' packing, and this
-  channel's CAVLC into staging, go on.
+  the bytes of the slice in progress. Free space is ``(RD_PTR - W - 1) mod S``. The packer starts
+  a slice only when the free space holds the slice's byte bound (doc/ec.rst, NAL packer:
+  admission), or the ring is empty (frame slices: only an empty ring); a started slice's bursts
+  therefore always find space. A channel without room waits (``CH_STATUS.RING_STALL``, interrupt
+  RING_STALL) while other channels' packing, and this channel's CAVLC into staging, go on.
 - Write bursts are at most 256 bytes and never cross a 256-byte boundary, so none crosses the
   ring end; a beat's unused bytes have their strobes low. The last beat of one slice and the
   first of the next may be the same beat, written twice with disjoint strobes.
@@ -476,4 +477,6 @@ state per channel) except SIZE_Q, the queue of up to K = 32 sizes of 12 bits not
 which rc holds per channel beside the record; rc may hold the RC fields in its own per-channel
 storage with this layout (``doc/interfaces.rst``, rate control). The packer fields
 belong to the NAL packer, which may hold them in its own per-channel RAM with this layout; it
-packs a preempted channel's staged rows independently of the channel's scheduling.
+packs a preempted channel's staged rows independently of the channel's scheduling. The packer
+keeps per channel only PK_WP, STG_RD and SLICE_IDX; the slice-state fields PK_SSTART to PK_BEAT
+are not used, because slices are never suspended (the admission rule above).

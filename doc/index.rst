@@ -40,6 +40,6 @@ written. Written so far:
 - ``refc.rst``: sliding reference cache
 - ``ime.rst``: coarse integer search
 - ``tq.rst``: transform, quantization and reconstruction
-- ``ec.rst``: CAVLC coder, NAL header, emulation prevention and ring blocks
+- ``ec.rst``: CAVLC coder and NAL packer
 - ``dbf.rst``: deblocking filter
 - ``rc.rst``: rate control

@@ -755,7 +755,11 @@ QP (row QP), ENDQP (slot END_QP, equal to QP; the packer tracks QP_Y itself); FL
 Rows of different rows of a slice arrive in coding order; nal joins them
 in raster order per slice (SLC_ROW0 to SLC_LAST), serves channels in slice order, reads the
 slots through client STGR and writes the ring through client BSW. doc/algorithms-coding.rst
-gives the join, the header syntax and emulation prevention.
+gives the join, the header syntax and emulation prevention. ``vlc_nal_row_ready`` is always 1
+(a slot holds one record until freed); nal frees slots in slot order per channel. nal reads the
+register copies ``sch_reg_ch_en`` (rise: empty the channel's queue, STG_RD 0),
+``sch_reg_stg_cnt``, ``sch_reg_bs_base``, ``sch_reg_bs_size``, ``sch_reg_bs_rd_ptr`` and
+``sch_reg_bs_size_wr``. Slice-table records are written on client BSW with TAGV = 1.
 
 .. _if-rc:
 

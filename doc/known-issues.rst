@@ -20,7 +20,8 @@ Built but not yet instantiated in ``fv_venc``:
 
 - tq (transform, quantization, reconstruction datapath; unit tests ``fv_tq_blk4``, ``fv_tq_mb``);
 - ec (CAVLC coder, NAL header, emulation prevention and ring blocks; unit tests ``fv_vlc_res``,
-  ``fv_vlc``, ``fv_vlc_pack``, ``fv_vlc_pack_hdr``; the packer's top is not built);
+  ``fv_vlc``, ``fv_vlc_pack``, ``fv_vlc_pack_hdr``; the packer top ``fv_nal`` is built, with no
+  unit test yet);
 - refc (sliding reference cache; unit tests ``fv_rfc_multicam``, ``fv_rfc_sensor``);
 - ime (coarse integer search; unit tests ``fv_ime_multicam``, ``fv_ime_sensor``,
   ``fv_ime_multicam_lat5``);
@@ -62,7 +63,13 @@ Their timing on their own is under missed targets.
 - md (intra prediction and mode decision): not built yet.
 - mc (chroma fetch, luma and chroma motion compensation): not built yet.
 - nbr (neighbor context and motion-vector prediction): not built yet.
-- nal (the NAL packer's top: row join, slice headers): not built yet.
+- ec: the packer does not suspend slices (no PK_* save and restore); it reserves ring space per
+  slice, so a channel waits for space before its ring is full (group slices reserve three more
+  rows at slot size; frame slices wait for an empty ring).
+- ec: fv_nal_join starts a row's staging reads only after the previous row's last chunk, so each
+  row adds one read latency; the 2,500-cycle slice-done latency is not measured.
+- ec: the packer waits for a row record for every assigned staging slot and a RUN_LAST record
+  for every run, aborted runs included; a record that never comes stops that channel's packing.
 - ``fv_tq_blk4`` (the block-level tq pipeline) is tested but has no user until md lands.
 
 Tests and measurements

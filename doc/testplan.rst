@@ -217,6 +217,14 @@ The hardest units have testbenches of their own; expected values come from the r
      - ``fv_tq_blk4``, ``fv_tq_mb``
      - cmd
      - registered
+   * - NAL packer: row queues, slice order, admission against ring space, row join (skip runs,
+       carrier mb_qp_delta, I_PCM alignment), SPS, PPS and slice header, slice table, slice done,
+       slot release, abort
+     - full ring on one channel while others pack; emulation prevention across the ring end;
+       aborted frame mid-slice; slot release order
+     - ``fv_nal``
+     - cmd
+     - planned
    * - Command processor against the specification: coding order and every MB header field,
        group-start events, row QP requests, table entries, descriptor fetch and checks, status
        areas, EDF and WRR, preemption and resumption, abort, bus-error abort, staging

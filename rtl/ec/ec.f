@@ -1,5 +1,5 @@
-// CAVLC coder of the entropy unit (top fv_vlc). The NAL packer's blocks (rtl/ec/fv_nal_hdr.v,
-// fv_nal_ep.v, fv_nal_ring.v) join this list with the packer top that instantiates them.
+// CAVLC coder of the entropy unit (top fv_vlc). The NAL packer (top fv_nal) has its own list,
+// rtl/ec/nal.f.
 +incdir+rtl/include
 rtl/common/fv_fifo_sync.v
 rtl/common/fv_skid.v

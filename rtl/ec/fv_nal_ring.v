@@ -6,7 +6,9 @@
 //   so never across the ring end); a beat's unused bytes have their strobes low. A burst of n
 //   bytes is issued only when n <= (RD_PTR - W_burst - 1) mod S; while it waits, the channel's
 //   stall event is raised once. After the write response of the slice's last burst, the slice
-//   is reported (ring_sdn_*) with the offset after its last byte (the new CH_BS_WR_PTR).
+//   is reported (ring_sdn_*) with the offset after its last byte (the new CH_BS_WR_PTR); when
+//   ring_drop is high at that point the slice is discarded: W returns to the slice's first
+//   offset, and the report carries that offset and ring_sdn_drop = 1.
 // Throughput: one byte per cycle into the burst buffer; a burst of k beats holds the input for
 //   k + 2 cycles. Latency: slice done one cycle after its last write response.
 // Handshakes: valid/ready on ring_st_*, ring_in_*, the BSW request and beat (the beat follows
@@ -37,6 +39,7 @@ module fv_nal_ring #(
   output wire                    ring_in_ready,     // byte taken
   input  wire [             7:0] ring_in_byte,      // byte
   input  wire                    ring_in_last,      // last byte of the slice
+  input  wire                    ring_drop,         // level: discard the slice in progress
   // Memory-port client BSW
   output wire                    ring_aw_valid,     // write request offered
   input  wire                    ring_aw_ready,     // request taken
@@ -56,6 +59,7 @@ module fv_nal_ring #(
   output reg  [        CH_W-1:0] ring_sdn_ch,       // channel
   output reg  [      FTAG_W-1:0] ring_sdn_ftag,     // frame tag
   output reg  [       PTR_W-1:0] ring_sdn_wptr,     // offset after the slice's last byte
+  output reg                     ring_sdn_drop,     // the slice was discarded
   output reg                     ring_stall_valid,  // event: the channel waits for space
   output reg  [        CH_W-1:0] ring_stall_ch      // that channel
 );
@@ -83,6 +87,7 @@ module fv_nal_ring #(
   reg  [  ADDR_W-1:0] sl_base;
   reg  [   PTR_W-1:0] sl_size;
   reg  [   PTR_W-1:0] sl_w;  // offset of the next byte
+  reg  [   PTR_W-1:0] sl_w0;  // offset of the slice's first byte
   reg                 sl_ended;  // last byte taken, waiting for responses
   // Burst buffer: beats of the current 256-byte block
   reg  [  DATA_W-1:0] bb_data                                                   [0:NBEATS-1];
@@ -168,7 +173,7 @@ module fv_nal_ring #(
         // all bursts written and answered: publish
         sl_active   <= 1'b0;
         sl_ended    <= 1'b0;
-        wp_q[sl_ch] <= sl_w;
+        wp_q[sl_ch] <= ring_drop ? sl_w0 : sl_w;
       end
     end
   end
@@ -180,6 +185,7 @@ module fv_nal_ring #(
       sl_base <= ring_st_base;
       sl_size <= ring_st_size;
       sl_w    <= wp_q[ring_st_ch];
+      sl_w0   <= wp_q[ring_st_ch];
     end else if (by_take) begin
       sl_w <= sl_w_inc;
     end
@@ -284,7 +290,8 @@ module fv_nal_ring #(
     if (sl_ended && !bb_any && !is_aw && (pend_n == 5'd0) && !ring_sdn_valid) begin
       ring_sdn_ch   <= sl_ch;
       ring_sdn_ftag <= sl_ftag;
-      ring_sdn_wptr <= sl_w;
+      ring_sdn_wptr <= ring_drop ? sl_w0 : sl_w;
+      ring_sdn_drop <= ring_drop;
     end
   end
 

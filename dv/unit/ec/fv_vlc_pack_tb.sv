@@ -174,6 +174,7 @@ module fv_vlc_pack_tb;
     .ring_in_ready   (ep_out_ready),
     .ring_in_byte    (ep_out_byte),
     .ring_in_last    (ep_out_last),
+    .ring_drop       (1'b0),
     .ring_aw_valid   (pif.bs_aw_valid),
     .ring_aw_ready   (pif.bs_aw_ready),
     .ring_aw_addr    (pif.bs_aw_addr),
@@ -191,6 +192,7 @@ module fv_vlc_pack_tb;
     .ring_sdn_ch     (pif.sdn_ch),
     .ring_sdn_ftag   (pif.sdn_ftag),
     .ring_sdn_wptr   (pif.sdn_wptr),
+    .ring_sdn_drop   (),
     .ring_stall_valid(pif.stall_valid),
     .ring_stall_ch   (pif.stall_ch)
   );
