@@ -136,8 +136,16 @@ def item(sel, bits, cw, lw):
         sel, cw, bits.rjust(cw, "0"), lw, len(bits))
 
 
+def ctok_item(sel, bits):
+    return "      %s: begin code_c[%d] = 16'b%s; len_c[%d] = 5'd%d; end\n" % (
+        sel[1], sel[0], bits.rjust(16, "0"), sel[0], len(bits))
+
+
 def write_ctok(path):
-    rows = []
+    # One case table per column (128 entries each): a single table over column, TotalCoeff and
+    # TrailingOnes would be one 1,024-entry constant table, which synthesis turns into a ROM
+    # larger than the flow accepts for arrays held in flip-flops.
+    rows = [[] for _ in range(5)]
     for col in range(5):
         for tc in range(17):
             for t1 in range(4):
@@ -153,8 +161,8 @@ def write_ctok(path):
                     if t1 >= len(CT[col][tc]):
                         continue
                     bits = CT[col][tc][t1]
-                sel = "{3'd%d, 5'd%d, 2'd%d}" % (col, tc, t1)
-                rows.append(item(sel, bits, 16, 5))
+                sel = "{5'd%d, 2'd%d}" % (tc, t1)
+                rows[col].append(ctok_item((col, sel), bits))
     with open(path, "w") as f:
         f.write("// fv_vlc_ctok: coeff_token code table (ITU-T Rec. H.264, clause 9.2.1, Table"
                 " 9-5).\n")
@@ -163,9 +171,11 @@ def write_ctok(path):
                 " its length\n")
         f.write("//   for the column ctok_col (0: 0<=nC<2, 1: 2<=nC<4, 2: 4<=nC<8, 3: 8<=nC, 4:"
                 " nC=-1),\n")
-        f.write("//   TotalCoeff ctok_tc and TrailingOnes ctok_t1. Pairs the standard does not"
-                " define\n")
-        f.write("//   give length 0. Latency: none (constant table, no state). Handshakes: none.\n")
+        f.write("//   TotalCoeff ctok_tc and TrailingOnes ctok_t1 (one table per column)."
+                " Pairs the\n")
+        f.write("//   standard does not define give length 0. Latency: none (constant table, no"
+                " state).\n")
+        f.write("// Handshakes: none.\n")
         f.write("module fv_vlc_ctok (\n")
         f.write("  // Lookup\n")
         f.write("  input  wire [2:0]  ctok_col,   // table column\n")
@@ -174,13 +184,24 @@ def write_ctok(path):
         f.write("  output reg  [15:0] ctok_code,  // code, right aligned\n")
         f.write("  output reg  [4:0]  ctok_len    // code length, 1..16 (0: undefined pair)\n")
         f.write(");\n\n")
-        f.write("  reg [15:0] code;\n  reg [4:0]  len;\n\n")
+        f.write("  reg [15:0] code_c[0:4];  // code of each column\n")
+        f.write("  reg [4:0]  len_c[0:4];   // length of each column\n\n")
+        for col in range(5):
+            f.write("  always @(*) begin\n")
+            f.write("    case ({ctok_tc, ctok_t1})\n")
+            f.writelines(rows[col])
+            f.write("      default: begin code_c[%d] = 16'd0; len_c[%d] = 5'd0; end\n"
+                    % (col, col))
+            f.write("    endcase\n")
+            f.write("  end\n\n")
         f.write("  always @(*) begin\n")
-        f.write("    case ({ctok_col, ctok_tc, ctok_t1})\n")
-        f.writelines(rows)
-        f.write("      default: begin code = 16'd0; len = 5'd0; end\n")
-        f.write("    endcase\n")
-        f.write("    ctok_code = code;\n    ctok_len  = len;\n")
+        f.write("    if (ctok_col <= 3'd4) begin\n")
+        f.write("      ctok_code = code_c[ctok_col];\n")
+        f.write("      ctok_len  = len_c[ctok_col];\n")
+        f.write("    end else begin\n")
+        f.write("      ctok_code = 16'd0;\n")
+        f.write("      ctok_len  = 5'd0;\n")
+        f.write("    end\n")
         f.write("  end\n\nendmodule\n")
 
 
