@@ -40,6 +40,7 @@ written. Written so far:
 - ``refc.rst``: sliding reference cache
 - ``ime.rst``: coarse integer search
 - ``tq.rst``: transform, quantization and reconstruction
+- ``mc.rst``: motion compensation (stage 6a of the reconstruction unit)
 - ``ec.rst``: CAVLC coder and NAL packer
 - ``dbf.rst``: deblocking filter
 - ``rc.rst``: rate control

@@ -25,7 +25,8 @@ Built but not yet instantiated in ``fv_venc``:
 - refc (sliding reference cache; unit tests ``fv_rfc_multicam``, ``fv_rfc_sensor``);
 - ime (coarse integer search; unit tests ``fv_ime_multicam``, ``fv_ime_sensor``,
   ``fv_ime_multicam_lat5``);
-- dbf (deblocking filter; unit tests ``fv_dbf``, ``fv_dbf_sensor``).
+- dbf (deblocking filter; unit tests ``fv_dbf``, ``fv_dbf_sensor``);
+- mc (motion compensation, stage 6a of tq; no unit test yet).
 
 Their timing on their own is under missed targets.
 
@@ -61,7 +62,11 @@ Their timing on their own is under missed targets.
   (dv/tests.known_fail).
 - fme (refinement and fractional search): not built yet.
 - md (intra prediction and mode decision): not built yet.
-- mc (chroma fetch, luma and chroma motion compensation): not built yet.
+- mc: sensor-node MBs with Bi in every quadrant take 191 cycles per MB with 100-cycle chroma
+  reads (9 cycles of margin under the 200-cycle stage budget), a figure from a bench outside
+  the suite (doc/mc.rst).
+- mc: the md-to-mc chroma read port ``md_mc_crd`` and mc's observation of md's header stream are
+  specified in doc/mc.rst (and doc/md.rst), not yet in doc/interfaces.rst.
 - nbr (neighbor context and motion-vector prediction): not built yet.
 - ec: the packer does not suspend slices (no PK_* save and restore); it reserves ring space per
   slice, so a channel waits for space before its ring is full (group slices reserve three more

@@ -217,6 +217,16 @@ The hardest units have testbenches of their own; expected values come from the r
      - ``fv_tq_blk4``, ``fv_tq_mb``
      - cmd
      - registered
+   * - Motion compensation: luma 6-tap and quarter positions, chroma eighth positions with
+       picture clamping, Bi average, chroma fetch plan (uniform and per-quadrant regions, 4 KB,
+       64- and 128-bit beats), lease release order and timing, prediction handoff ownership, md
+       chroma reads
+     - all 16 luma fractions, all 64 chroma fractions, MVs outside every picture edge, every
+       partition type and direction mix, intra and I-frame MBs interleaved, back-pressure on
+       every port, cycles per MB
+     - ``fv_mc_multicam``, ``fv_mc_sensor``
+     - cmd
+     - planned
    * - NAL packer: row queues, slice order, admission against ring space, row join (skip runs,
        carrier mb_qp_delta, I_PCM alignment), SPS, PPS and slice header, slice table, slice done,
        slot release, abort
