@@ -39,6 +39,7 @@ written. Written so far:
 - ``src.rst``: source fetch and subsampler
 - ``refc.rst``: sliding reference cache
 - ``ime.rst``: coarse integer search
+- ``fme.rst``: refinement (the fractional search is not built yet)
 - ``tq.rst``: transform, quantization and reconstruction
 - ``mc.rst``: motion compensation (stage 6a of the reconstruction unit)
 - ``ec.rst``: CAVLC coder and NAL packer

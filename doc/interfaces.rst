@@ -124,10 +124,14 @@ even row in bytes 0..7):
    * - Buffer
      - Words per half
      - Map
-   * - rfn -> fme pixels (FV_RFB)
-     - 280
-     - region r (0..3), row j (0..31), bytes 16h..16h+15 at word 64r + 2j + h; source at
-       256 + FV_SRCW
+   * - rfn -> fme region blocks (FV_RFG)
+     - 16 / 64
+     - words of FV_BRD_W bits, one belt block read each (pixel (i, j) at
+       [8 (FV_RD_BLK j + i) +: 8]); region r, block (bx, by) at word r NB + NBS by + bx,
+       NBS = 32 / FV_RD_BLK, NB = NBS x NBS (FV_RFG_*)
+   * - rfn -> fme source (FV_RFB)
+     - 24
+     - source, FV_SRCW
    * - rfn -> fme results (FV_RFR)
      - 18 entries
      - entry 9l + pidx (FV_PIDX_*), record FV_RFR
@@ -511,8 +515,14 @@ doc/algorithms-me.rst's; rfn refines at most FV_NREGION = 4 centers.
 Refinement to fractional (rfn to fme)
 -------------------------------------
 
-Ping-pong handoff with header ``rfn_fme_hdr_*`` (FV_RFH), pixel buffer ``rfn_fme_wr_*``
-(FV_RFB map) and result RAM ``rfn_fme_rw_*`` (FV_RFR entries), release ``rfn_fme_rel``.
+Ping-pong handoff with header ``rfn_fme_hdr_*`` (FV_RFH), region buffer ``rfn_fme_bw_*``
+(FV_RFG map; ``_bw_en``, ``_bw_half``, ``_bw_addr`` FV_RFG_AW bits, ``_bw_data`` FV_BRD_W bits:
+the block read response as returned), source buffer ``rfn_fme_wr_*`` (FV_RFB map, ``_wr_addr``
+FV_RFB_AW bits), result RAM ``rfn_fme_rw_*`` (FV_RFR entries), release ``rfn_fme_rel``. One
+block per write keeps the region loads at 16 (multi-camera) or 64 (sensor-node) writes per MB,
+within the stage budget. On this handoff only, when its free count is 2 (fme owns no half), rfn
+may also start writing half ``wh ^ 1`` for its next header before the header of half ``wh``
+transfers; headers stay in half order (doc/fme.rst).
 
 FV_RFH fields: MBH; LUSE; TYP[2], the two partition types kept by the mode filter
 (doc/algorithms-me.rst); PMV[l]; RVLD[r], RLST[r] (belt list of region r), RX[r], RY[r]

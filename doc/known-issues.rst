@@ -26,7 +26,8 @@ Built but not yet instantiated in ``fv_venc``:
 - ime (coarse integer search; unit tests ``fv_ime_multicam``, ``fv_ime_sensor``,
   ``fv_ime_multicam_lat5``);
 - dbf (deblocking filter; unit tests ``fv_dbf``, ``fv_dbf_sensor``);
-- mc (motion compensation, stage 6a of tq; no unit test yet).
+- mc (motion compensation, stage 6a of tq; no unit test yet);
+- rfn (refinement half of fme; no unit test yet).
 
 Their timing on their own is under missed targets.
 
@@ -60,7 +61,14 @@ Their timing on their own is under missed targets.
   requests); the interface and rfc need a change before ime and rfc are connected in the
   sensor-node configuration. ``fv_rfc_sensor_srd_partial`` fails for this reason
   (dv/tests.known_fail).
-- fme (refinement and fractional search): not built yet.
+- fme: the fractional search (``fv_fme*``) is not built yet; refinement (``fv_rfn*``) is built.
+- Refinement: 12 register stages from the array read to the best registers, against the 10 of
+  doc/algorithms-me.rst (latency only); generic synthesis gives about 102,000 cells and 21,600
+  flip-flops in both configurations (256 absolute differences per cycle everywhere), large for
+  the sensor-node layout.
+- Refinement: the interval per MB is 35 windows + 20 cycles (P 125, B 160) with the 7-cycle block
+  read of doc/refc.rst, not the 2-cycle read that doc/algorithms-me.rst budgets; figures from a
+  bench outside the suite (doc/fme.rst).
 - md (intra prediction and mode decision): not built yet.
 - mc: sensor-node MBs with Bi in every quadrant take 191 cycles per MB with 100-cycle chroma
   reads (9 cycles of margin under the 200-cycle stage budget), a figure from a bench outside
@@ -116,10 +124,8 @@ Weaknesses
 - Verilator evaluates ``$stable`` and ``$past`` wrongly inside generate loops of more than one
   iteration: the checkers that need them per element are written without them.
 - The SDC has no max-delay constraints on the handshake and asynchronous-FIFO crossing paths.
-- Refinement to fractional handoff: its pixel buffer is written one 16-byte word per cycle
-  (doc/interfaces.rst, stage handoff), and an MB fills 4 x 64 region words plus 24 source words,
-  280 write cycles, more than the 200-cycle stage budget; the handoff needs a wider write before
-  rfn is built.
+- Refinement to fractional handoff: one belt block per write (doc/interfaces.rst, FV_RFG); fme,
+  its consumer, is not built yet.
 - Top-level descriptor test: only client desc issues AXI bursts, so cross-ID reordering of the
   memory model is not exercised; SKIPPED_LATE, the non-IDR size check, STAGING_OVERFLOW and
   frame completion need the pipeline units.

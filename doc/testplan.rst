@@ -217,6 +217,15 @@ The hardest units have testbenches of their own; expected values come from the r
      - ``fv_tq_blk4``, ``fv_tq_mb``
      - cmd
      - registered
+   * - Refinement against the model: windows (drops, predictor clamp, compaction), region
+       reads and block writes, partition costs, best per partition with tie-breaks and window
+       ownership, neighbor costs, mode filter, result entries, header, source copy and slot
+       release, producer rule of the handoff, cycles per MB
+     - P with 2 and 3 windows, B, I, mixed; equal costs across windows; belt back-pressure and
+       latency; header back-pressure; late and early releases; random initial state
+     - ``fv_rfn_multicam``, ``fv_rfn_sensor``
+     - sv
+     - planned
    * - Motion compensation: luma 6-tap and quarter positions, chroma eighth positions with
        picture clamping, Bi average, chroma fetch plan (uniform and per-quadrant regions, 4 KB,
        64- and 128-bit beats), lease release order and timing, prediction handoff ownership, md

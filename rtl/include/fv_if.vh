@@ -81,10 +81,14 @@ localparam integer FV_SRCW_N = 24;
 localparam integer FV_SRCW_AW = 5;
 
 // Refinement-to-fractional buffers (per half)
-localparam integer FV_RFB_REG0 = 0;             // region r row j bytes 16h.. at 64r+2j+h
-localparam integer FV_RFB_SRC0 = 256;           // source, FV_SRCW layout
-localparam integer FV_RFB_WORDS = 280;
-localparam integer FV_RFB_AW = 9;
+localparam integer FV_RFB_SRC0 = 0;             // rfn to fme source buffer, FV_SRCW layout
+localparam integer FV_RFB_WORDS = 24;
+localparam integer FV_RFB_AW = 5;
+localparam integer FV_RFG_NBS = FV_REGION_SIDE / FV_RD_BLK;  // region blocks per side (2 / 4)
+localparam integer FV_RFG_NB = FV_RFG_NBS * FV_RFG_NBS;      // blocks per region (4 / 16)
+localparam integer FV_RFG_WORDS = FV_NREGION * FV_RFG_NB;    // region words per half (16 / 64)
+localparam integer FV_RFG_AW = 6;
+localparam integer FV_RFG_W = FV_BRD_W;                      // one block read per word
 localparam integer FV_RFR_ENTRIES = 18;         // result entry 9l+pidx
 localparam integer FV_RFR_AW = 5;
 
