@@ -190,7 +190,13 @@ and removal checks of the unbuffered reset nets wait for the layout flow, syn/st
   each by ``make synth SYNTH_TOP=<top> SYNTH_F=<file list> SYNTH_SDC=syn/fv_unit.sdc``:
   fv_tq_mb (rtl/tq/tq.f) +61.9 ps, fv_src (rtl/src/src.f) +761.2 ps, fv_rc (rtl/rc/rc.f)
   +666.4 ps, fv_rfc (rtl/refc/refc.f) +296.4 ps, fv_ime (rtl/ime/ime.f) +447.7 ps, fv_dbf
-  (rtl/dbf/dbf.f) +123.2 ps. The CAVLC coder (fv_vlc) has not been timed on its own yet.
+  (rtl/dbf/dbf.f) +123.2 ps, fv_vlc (rtl/ec/ec.f) +617.9 ps, fv_nal (rtl/ec/nal.f) +162.7 ps,
+  fv_mc (rtl/tq/mc.f) -220.3 ps (missed). Refinement (fv_rfn) has not been timed on its own yet.
+- fv_mc misses the 2 ns clock by 220.3 ps (``make synth SYNTH_TOP=fv_mc SYNTH_F=rtl/tq/mc.f
+  SYNTH_SDC=syn/fv_unit.sdc``): the read enable of the luma response buffer (fv_mc_lrd,
+  ``st_rd``) is formed in the cycle of the read from the job FIFO's state and drives the whole
+  2048-bit RAM, a net of 226 fF that synthesis leaves unbuffered (1.46 ns); the enable has to
+  come from a register (a read one cycle earlier) before mc is connected at the top level.
 
 Checks not yet run
 ==================
