@@ -41,6 +41,7 @@ written. Written so far:
 - ``ime.rst``: coarse integer search
 - ``fme.rst``: refinement (the fractional search is not built yet)
 - ``tq.rst``: transform, quantization and reconstruction
+- ``md.rst``: mode decision (partly built)
 - ``mc.rst``: motion compensation (stage 6a of the reconstruction unit)
 - ``ec.rst``: CAVLC coder and NAL packer
 - ``dbf.rst``: deblocking filter

@@ -69,7 +69,13 @@ Their timing on their own is under missed targets.
 - Refinement: the interval per MB is 35 windows + 20 cycles (P 125, B 160) with the 7-cycle block
   read of doc/refc.rst, not the 2-cycle read that doc/algorithms-me.rst budgets; figures from a
   bench outside the suite (doc/fme.rst).
-- md (intra prediction and mode decision): not built yet.
+- md: the unit top ``fv_md``, the F and L control (job sequencing, B_8x8 quadrant decisions,
+  skip-test chroma requests), the MVP query sequencer and the output stage are not built; the
+  built modules (doc/md.rst, status) were checked against the model on a bench outside the
+  suite; no md unit test.
+- md: F's worst case (B, both lists, direct with two MVs, 16x8 and B_8x8 bi-predicted) is about
+  185 cycles with uncontended block reads (an estimate, doc/md.rst); block-port contention or
+  chroma reads over about 130 cycles exceed the 200-cycle budget.
 - mc: sensor-node MBs with Bi in every quadrant take 191 cycles per MB with 100-cycle chroma
   reads (9 cycles of margin under the 200-cycle stage budget), a figure from a bench outside
   the suite (doc/mc.rst).
@@ -83,7 +89,8 @@ Their timing on their own is under missed targets.
   row adds one read latency; the 2,500-cycle slice-done latency is not measured.
 - ec: the packer waits for a row record for every assigned staging slot and a RUN_LAST record
   for every run, aborted runs included; a record that never comes stops that channel's packing.
-- ``fv_tq_blk4`` (the block-level tq pipeline) is tested but has no user until md lands.
+- ``fv_tq_blk4`` (the block-level tq pipeline) is used by fv_md_i4loop, which is not at the top
+  level yet.
 
 Tests and measurements
 ======================

@@ -226,6 +226,16 @@ The hardest units have testbenches of their own; expected values come from the r
      - ``fv_rfn_multicam``, ``fv_rfn_sensor``
      - sv
      - planned
+   * - Mode decision against the model: Intra4x4 loop (issue table, forwarding, predicted
+       modes, J_I4), Intra16x16 and chroma decisions, skip test, luma and chroma MC of
+       candidates, MC reachability, mvd and rate, decision order, fme and nbr handoffs, cycles
+       per MB
+     - all 9 Intra4x4 modes and availability combinations, all 16 luma and 64 chroma
+       fractions, cost ties, skip pass and fail, B_8x8 direct or searched per quadrant,
+       back-pressure on every port
+     - ``fv_md_multicam``, ``fv_md_sensor``
+     - sv
+     - planned
    * - Motion compensation: luma 6-tap and quarter positions, chroma eighth positions with
        picture clamping, Bi average, chroma fetch plan (uniform and per-quadrant regions, 4 KB,
        64- and 128-bit beats), lease release order and timing, prediction handoff ownership, md

@@ -1,0 +1,828 @@
+Intra prediction and mode decision (md)
+=======================================
+
+This page is the microarchitecture of rtl/md (modules ``fv_md_*``): stage 5 of the MB
+pipeline. For every MB it evaluates P_Skip or B direct, the inter partition types delivered by
+fractional search with exact motion-compensated luma prediction and exact MV predictors,
+Intra16x16, the serial Intra4x4 loop with reconstructed-edge forwarding, and the chroma intra
+mode; it makes the final mode decision, writes the MB's ME-final motion back to nbr and hands
+the MB to reconstruction. Every decision is defined by doc/algorithms-coding.rst (Costs, Intra
+prediction, Intra16x16 decision, Intra4x4 decision, Chroma intra decision, Inter, skip and
+direct candidates, Final mode decision) and doc/algorithms-me.rst (Lambda table and rate
+function, MC-reachable range); the interfaces are those of doc/interfaces.rst (Fractional to
+mode decision, Neighbor context interface, Neighbor scoreboard, Belt read ports, Mode decision
+to reconstruction, Stage handoff, Frame-parameter table lookup). This page fixes how the unit
+computes them, its buffers, its internal interfaces and its cycle schedule. Clause numbers are
+those of the H.264 standard (ITU-T Recommendation H.264, "Advanced video coding for generic
+audiovisual services").
+
+.. contents::
+   :local:
+   :depth: 1
+
+Structure
+---------
+
+md is two sub-stages in series, each holding one MB:
+
+- **F (candidates)**: takes the MB from fme, copies its source, sends the context query after
+  the coding-final scoreboard wait, derives the P_Skip or direct motion and its MC
+  reachability, reads the belt and interpolates the exact luma prediction of every inter
+  candidate, runs the skip test (luma and chroma), computes SATD costs of the inter candidates,
+  Intra16x16 and the chroma intra modes, queries the exact MV predictors and keeps the best
+  candidate other than Intra4x4 in the fixed evaluation order.
+- **L (Intra4x4 loop and decision)**: runs the serial Intra4x4 loop with ``fv_tq_blk4`` of
+  rtl/tq, compares J_I4 with F's best, writes the md to tq buffer half and the FV_MDR header,
+  and sends the ME-final write-back.
+
+F of MB p + 1 runs while L of MB p runs. The split is what makes the budget: the Intra4x4 loop
+alone takes 188 cycles (`L: Intra4x4 loop`_) and depends only on the context response, so it
+cannot share a 200-cycle slot with the inter prediction work of the same MB, which also waits
+for the context response (the skip and direct MVs and the MV predictors come from it).
+
+::
+
+   fme_md_hdr/wr/rw --> fv_md_fin: [FMB RAM 2x32] [FMR RAM 2x16], source copy,
+                              |    context wait, query, capture
+                              v
+                     +--------------------------------------------------+
+                     | F: fv_md_f (control)                             |
+   nbr cq/cr <-----> |   fv_md_fin   entry, copy, context               |
+   nbr mq/mr <-----> |   fv_md_mvp   MVP queries; fv_md_rate mvd, cost  |
+   md_rfc_brd <----> |   fv_md_breg x4  belt reads, regions, window rows|
+                     |   fv_md_interp x4  luma quarter-pel, 1 row/cycle |
+                     |   fv_md_reach MC-reachable test                  |
+   md_mc_crd  <----> |   fv_md_cmc   chroma MC of the skip/direct MVs   |
+                     |   fv_md_skip  fwd4 + quant zero test             |
+                     |   fv_md_intra Intra16x16 and chroma decisions:   |
+                     |     fv_md_i16p, 2 x fv_md_cip (fv_md_plane),     |
+                     |     4 x fv_md_satd4, 5 x fv_md_lr                |
+                     |   fv_md_satd  4 x fv_md_satd4 (inter costs)      |
+                     +--------------------------------------------------+
+                              | F-to-L record (2 entries) + FLB RAM 2x48
+                              v
+                     +--------------------------------------------------+
+                     | L: fv_md_l (control)                             |
+                     |   fv_md_i4loop: fv_md_i4pred, 9 x fv_md_satd4,   |
+                     |                 fv_md_i4cmp, fv_tq_blk4          |
+                     |   J_I4 < BJ   final comparison                   |
+                     |   fv_md_out   md_tq writes, FV_MDR, FV_NWM       |
+                     +--------------------------------------------------+
+                              |                     |
+                  md_tq_wr/hdr/rel            md_nbr_wm
+
+Modules
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Module
+     - Latency
+     - Function
+   * - ``fv_md``
+     - see `Cycle budget`_
+     - unit top: fme to md buffers, F, the F to L record and buffer, L, frame-parameter table
+       lookups, the ports of doc/interfaces.rst
+   * - ``fv_md_lr``
+     - 1
+     - LR(QP, R) = (LAMBDA[QP] R + 8) >> 4 (``fv_ime_lambda`` table), saturated to the cost
+       width; one product stage
+   * - ``fv_md_satd4``
+     - 4
+     - SATD4 of one 4x4 block of source and prediction: difference and row Hadamard; column
+       Hadamard; absolute values and a 16-to-4 partial sum; final sum, ``+ 1 >> 1``
+   * - ``fv_md_i4pred``
+     - 0
+     - the nine Intra4x4 predictions of one block from its 13 neighbor samples and their
+       availability, and the allowed-mode mask (combinational; the loop registers them)
+   * - ``fv_md_i4cmp``
+     - 2
+     - J4(m) = SATD4 + LR(1 or 4) with the mask; pairwise compares (stage 1), one-hot winner,
+       prediction and residual selection for ``fv_tq_blk4`` (stage 2)
+   * - ``fv_md_i4loop``
+     - 188 per MB, one MB every 181 cycles
+     - the serial Intra4x4 loop: block schedule, neighbor line registers with reconstructed-edge
+       forwarding, predIntra4x4PredMode, nine ``fv_md_satd4``, ``fv_md_i4cmp``,
+       ``fv_tq_blk4``, J_I4 accumulation, coded modes I4C, chosen prediction strips
+   * - ``fv_md_fin``
+     - 26 (copy), context 4 after the wait
+     - F entry: the FMB and FMR RAMs, header, copy of the 24 source words into F's source
+       registers and the FLB half, the nine FMR entries, fme release, scoreboard wait, context
+       query and response capture
+   * - ``fv_md_mvp``
+     - 5 per query
+     - F: MVP query sequencer (one query per delivered type, four for B_8x8, one for P_Skip)
+   * - ``fv_md_rate``
+     - 5
+     - F: mvd of every coded partition and list, len_se and len_ue sums (mb_type by Table 7-13
+       or 7-14, sub_mb_type), bits per partition, R, LR(QP, R) and J = SATD + LR
+   * - ``fv_md_reach``
+     - 2
+     - F: MC-reachable test of the eight MVs of a derived candidate (P_Skip or direct)
+   * - ``fv_md_breg``
+     - BRD_LAT + NB + 1 to the first row
+     - F: belt block reads of the prediction jobs of one interpolator, its two region buffers
+       and the window-row stream (one 21-sample row a cycle)
+   * - ``fv_md_interp``
+     - 6 after window row r + 5
+     - F: quarter-pel luma interpolation (clause 8.4.2.2.1) of one block of one list, one output
+       row of up to 16 samples a cycle from a stream of 21-sample window rows; two instances
+       per list
+   * - ``fv_md_cmc``
+     - 2 after area row r + 1
+     - F: chroma prediction of one list for the skip test (clause 8.4.2.2.2), one row of eight
+       Cb and eight Cr samples a cycle from the 9x9 areas
+   * - ``fv_md_skip``
+     - 34
+     - F: skip test: one block a cycle (16 luma, 8 chroma) through a residual register,
+       ``fv_tq_fwd4`` and ``fv_tq_quant`` (inter rounding; AC mode for chroma), the chroma DC
+       through ``fv_tq_had2`` and a second ``fv_tq_quant`` (DC mode); OR of all levels
+   * - ``fv_md_plane``
+     - 4
+     - plane-prediction constants b, c and 16 (p[-1, N-1] + p[N-1, -1]) + 16 for N = 16
+       (Intra16x16) or 8 (chroma): weighted differences, two partial-sum stages, K H + 32 >> 6
+   * - ``fv_md_i16p``
+     - ready 5 after prep, then 1
+     - F: Intra16x16 prediction generator (four modes), one 16x4 strip a cycle; DC in two
+       stages; plane lane terms b (x - 7) and A16 + c (y - 7) registered after the constants
+   * - ``fv_md_cip``
+     - ready 5 after prep, then 1
+     - F: chroma prediction generator of one component (four modes), the 8x8 block in a cycle;
+       the four DC values of clause 8.3.4.1 to 8.3.4.3
+   * - ``fv_md_intra``
+     - 63
+     - F: Intra16x16 and chroma intra decisions on a fixed schedule (F: candidates, Intra
+       costs) with its own four ``fv_md_satd4``; J_I16, m16, the chroma mode, and the 24
+       prediction words of the chosen modes for the FLB
+   * - ``fv_md_satd``
+     - 10
+     - F: SATD of one inter candidate: four ``fv_md_satd4``, one 8x8 quadrant a cycle; SATD8
+       of the quadrants and the sums of every partition type (16x16, 16x8, 8x16)
+   * - ``fv_md_f``, ``fv_md_l``
+     - fixed schedules
+     - F and L control: states, job sequencing, handoffs
+   * - ``fv_md_dec``
+     - 2
+     - F: the decision among skip, B_Direct_16x16, the two delivered types (ordered by
+       partition type), Intra16x16 and, when present, Intra4x4 in the fixed order, a later
+       candidate winning only when strictly lower: pairwise compares (stage 1), one-hot winner
+       (stage 2); F uses it without Intra4x4 for its best
+   * - ``fv_md_out``
+     - 1 per word
+     - L: md to tq writes (source, prediction), the FV_MDR header, the FV_NWM write-back
+
+Build state of this page: see `Status`_.
+
+Ports of fv_md
+--------------
+
+Parameters: the 24 configuration parameters of every unit (NUM_CH, MAX_WIDTH, MAX_HEIGHT,
+P_SR_X, P_SR_Y, B_SR_X, B_SR_Y, IME_CAND, RFC_BANKS, BELT_BYTES, P_BELT_ROWS, P_BELT_COLS,
+B_BELT_ROWS, B_BELT_COLS, GROUP_ROWS, GROUP_SKEW, ROWS_IN_TURN, AXI_DATA_W, AXI_ADDR_W,
+AXI_ID_W, MAX_RD_OUT, MAX_WR_OUT, FRAMES_IN_FLIGHT, FME_EN), mapped to the CFG_* names of
+``fv_cfg_derived.vh``; and BRD_LAT, the block-read latency md plans for (7, doc/refc.rst, read
+pipeline). Every signal is in the core clock domain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 22 8 38
+
+   * - Signal
+     - Width
+     - Dir
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - 1, 1
+     - in
+     - core clock, asynchronous active-low reset
+   * - ``sch_ftab``, ``sch_ftab_vld``
+     - FV_TAG_N x FV_FTB_W, FV_TAG_N
+     - in
+     - frame-parameter table; md reads CQPO (chroma QP offset) of the MB's tag
+   * - ``fme_md_wr_en/half/addr/data``
+     - 1, 1, FV_FMB_AW, FV_BUF_W
+     - in
+     - source words into the FMB RAM (FV_SRCW layout)
+   * - ``fme_md_rw_en/half/addr/data``
+     - 1, 1, FV_FMR_AW, FV_FMR_W
+     - in
+     - result entries into the FMR RAM (entry pidx)
+   * - ``fme_md_hdr_valid/ready/data``
+     - 1, 1, FV_FMH_W
+     - in, out, in
+     - header (MBH, LUSE, TYP[2], PMV[l])
+   * - ``fme_md_rel``
+     - 1
+     - out
+     - release of the oldest fme half
+   * - ``nbr_sb_cf_nxt``
+     - FV_TAG_N x (FV_POS_W + 1)
+     - in
+     - coding-final scoreboard
+   * - ``md_nbr_cq_*``, ``md_nbr_cr_*``
+     - FV_MBH_W, FV_NCR_W
+     - out, in
+     - context query and response
+   * - ``md_nbr_mq_*``, ``md_nbr_mr_*``
+     - FV_NMQ_W, FV_NMR_W
+     - out, in
+     - MVP query and response
+   * - ``md_nbr_wm_valid/ready/data``
+     - 1, 1, FV_NWM_W
+     - out, in, out
+     - ME-final write-back
+   * - ``md_rfc_brd_valid/ready/data``, ``md_rfc_brd_rvalid/rdata``
+     - 1, 1, FV_BRQ_W, 1, FV_BRD_W
+     - out, in, out, in, in
+     - belt block reads
+   * - ``md_mc_crd_valid/ready/data``, ``md_mc_crd_rvalid/rdata``
+     - 1, 1, MD_CRQ_W, 1, MD_CRD_W
+     - out, in, out, in, in
+     - chroma reference reads of the skip test (F: candidates, Chroma reference for the skip test;
+       proposed addition to doc/interfaces.rst)
+   * - ``md_tq_wr_en/half/addr/data``
+     - 1, 1, FV_MDB_AW, FV_BUF_W
+     - out
+     - md to tq buffer (FV_MDB map)
+   * - ``md_tq_hdr_valid/ready/data``
+     - 1, 1, FV_MDR_W
+     - out, in, out
+     - header
+   * - ``md_tq_rel``
+     - 1
+     - in
+     - release of md's oldest written half
+
+All output valids and data are driven from registers; every ready md drives depends only on
+md's registers.
+
+Buffers
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Buffer
+     - Realization
+     - Contents
+   * - FMB (fme to md pixels)
+     - ``fv_ram_1r1w`` 64 x 128, half = address bit 5 (word 32 h + a)
+     - source words 0..23 (FV_SRCW), written by fme
+   * - FMR (fme to md results)
+     - ``fv_ram_1r1w`` 32 x FV_FMR_W, word 16 h + pidx
+     - FV_FMR entries 0..8, written by fme
+   * - F source registers
+     - 24 x 128 flip-flops, enable per word
+     - the MB's source for every SATD of F and the skip test (read 64 samples a cycle)
+   * - region buffers (per ``fv_md_breg``)
+     - 2 regions x 32 rows x 256 bits, flip-flops (a block response writes its FV_RD_BLK rows
+       in one cycle; a window row is read in one cycle)
+     - a 32x32 partition-aligned luma region per prediction job; two, so that the reads of the
+       next job overlap the streaming of the current one. 16 Kbit per instance, four instances:
+       the largest flip-flop array of the unit, a candidate for a RAM with a column-half
+       split when the unit is synthesized
+   * - prediction store
+     - 24 x 128 flip-flops per candidate slot, three slots (skip or direct, type 0, type 1)
+     - luma prediction of each inter candidate (rows 0..15), bi-prediction averaged; the
+       skip/direct slot also holds the chroma prediction (rows 16..23 in FV_SRCW layout)
+   * - chroma reference buffer
+     - ``fv_ram_1r1w`` 2 lists x 2 MVs x 9 rows x 144 bits
+     - 9x9 Cb and Cr reference samples of each distinct skip or direct MV
+   * - F to L record
+     - two-entry register FIFO of MD_FLR_W bits
+     - `F to L handoff`_
+   * - FLB (F to L pixels)
+     - ``fv_ram_1r1w`` 96 x 128, half = address bit 6
+     - source (0..23), Intra16x16 prediction of the chosen mode m16 (24..39), chroma intra
+       prediction of the chosen mode (40..47, FV_SRCW chroma rows)
+   * - L line registers
+     - flip-flops
+     - Intra4x4 neighbor samples (`L: Intra4x4 loop`_)
+
+The prediction store is flip-flops because the SATD datapath reads a whole 8x8 quadrant of one
+candidate and the same quadrant of the source in one cycle, and the B_8x8 decision reads the
+direct and the search quadrant of the same position in consecutive cycles.
+
+F: candidates
+-------------
+
+Entry (``fv_md_fin``). F accepts ``fme_md_hdr`` when it is free (``fme_md_hdr_ready`` is high
+in the free state only; F is freed by ``md_fin_done`` when it has pushed the MB to L). Cycle 0
+is the header transfer. In cycles 1..24 it reads the 24 FMB words (one a cycle) into the F
+source registers and, one cycle later, writes them to the FLB (words 0..23 of the MB's half);
+in cycles 1..9 it reads the nine FMR entries into the candidate registers. In cycle 26 it
+registers ``fme_md_rel`` (the pulse is in cycle 27) and toggles its read half: fme may then
+write that half for MB p + 2 while F still works on MB p. The MB is present to the rest of F
+(``md_fin_mb_valid``) from the cycle after the copy and the context are both complete, at cycle
+27 at the earliest. The frame type comes from MBH FT; QP from MBH QP; CQPO from the table entry
+of TAG. The FLB write port is shared with ``fv_md_intra``'s prediction writes, which begin at
+cycle 39 of ``fv_md_intra`` (started at cycle 1 at the earliest), after the copy's last write
+(cycle 25).
+
+Context. From cycle 1 F waits until DEPV = 0 or ``nbr_sb_cf_nxt[TAG] > DEP`` (the wait rule of
+doc/interfaces.rst; states wait, query, response, done) and then offers ``md_nbr_cq`` with the
+MBH (valid from a register, held until ready); exactly one context query per MB
+in coding order (nbr's colocated FIFO relies on it). The response (FIN = 1, asserted by the
+checker) is captured whole into the context registers; its Intra4x4 fields and luma edges go
+on to L in the F to L record.
+
+Candidate list. From the header and the response, in this order (the slot numbers are the
+prediction store slots):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Slot
+     - Candidate
+     - Motion
+   * - 0
+     - P_Skip (P) or direct (B)
+     - P: SKMV, L0, 16x16, used when MC-reachable. B: DREF[l], DMV[2q + l] per quadrant; usable
+       when every MV of a used list is MC-reachable (doc/algorithms-me.rst, MC-reachable
+       range, with BT = MBH BTOP[l], K and ROWS of the frame type's belt)
+   * - 1
+     - delivered type TYP[0]
+     - FMR entries of its partitions: PD, MV[l]
+   * - 2
+     - delivered type TYP[1]
+     - the same; a B_8x8 type keeps per quadrant the search motion, and the direct choice
+       uses slot 0's quadrant
+   * - --
+     - Intra16x16, chroma intra
+     - none (I, P and B frames)
+
+MC reachability (``fv_md_reach``): s1 the row bounds BT - Y0 + 2 and BT + ROWS - Y0 - 19 of
+each list (BT = 16 BTOP[l], Y0 = 16 MBY) and VMAX of the frame's level_idc, s2 the comparisons
+of the eight MVs (element 2q + l; P_Skip uses element 0) with those bounds and the column
+bounds -16 K + 2 .. 16 K - 3 (K = FV_BELT_P_K or FV_BELT_B_K); the candidate is usable when
+every MV of a used list passes.
+
+Prediction jobs. Each inter candidate becomes a list of *jobs*: one (list, MV, rectangle) per
+partition and used list (16x16, 16x8, 8x16 or 8x8 rectangles). Direct motion has at most two
+distinct MVs per list (mvLX and the zero MV where colZeroFlag applies, clause 8.4.1.2.2); its
+quadrants become one 16x16 job when all four use the same MV, else four 8x8 jobs. The jobs of a
+bi-predicted partition run on both interpolators in the same cycles; jobs of one list run in
+slot order, then partition order.
+
+Belt reads (``fv_md_breg``). A job's integer window is columns ``X + ix - 2 .. X + ix + w + 2``
+and rows ``Y + iy - 2 .. Y + iy + h + 2`` (ix = mv.x >> 2, iy = mv.y >> 2, X = 16 MBX,
+Y = 16 MBY); its region is the 32x32 block at RX = 4 floor((X + ix - 2) / 4), RY = 4 floor((Y
++ iy - 2) / 4), which contains every window of at most 16 + 5 samples. A region costs
+(32 / FV_RD_BLK)^2 block reads (4 in multi-camera, 16 in sensor-node), issued one a cycle on
+``md_rfc_brd`` while ``ready`` (block (i, j) of the region at PX = RX / 4 + i FV_RD_BLK / 4, PY
+= RY / 4 + j FV_RD_BLK / 4, i the low bits of the request count); responses arrive in order
+BRD_LAT or more cycles later and are written whole into the job's region buffer (job number
+mod 2; the buffer must be free, that is, its previous job has streamed its last row). The fill
+engine issues the reads of one job at a time: the next job's reads start after the last
+response of the current one, while the stream engine sends the current job's rows. The stream
+engine takes the jobs in order once their buffer is full and sends window rows 0 .. h + 4, one
+a cycle. Every read lies inside the MB's lease, because every MV md uses is MC-reachable.
+Region reuse (a job whose window lies in the region already held skips its reads) is not built;
+it would save block-port accesses for jobs with nearby MVs.
+
+Interpolation (``fv_md_interp``, two per list). ``fv_md_breg`` streams a job's integer window
+from the region buffer one row a cycle, aligned to 21 samples (window row i is reference row
+iy - 2 + i, columns ix - 2 .. ix + 18; an 8-wide job uses the first 13), into one of the two
+interpolators of the job's list (jobs alternate between them; the L0 and L1 jobs of a
+bi-predicted partition use the same instance index in the same cycles). Stages: s1 the row and
+the horizontal pair sums; s2 b1 of the row, pushed with the row into six-row windows; from the
+sixth row of a job on, every push starts an output row r = i - 5: s3 the vertical pair sums
+(samples for h1 at 17 columns, b1 for j1), s4 h1 and j1, s5 ``b = Clip1((b1 + 16) >> 5)`` of
+rows r and r + 1, h of columns x and x + 1, ``j = Clip1((j1 + 512) >> 10)``, s6 the sample or
+the average of Table 8-12 selected by (xFrac, yFrac). Output row r is valid 6 cycles after
+window row r + 5; a job of height h takes h + 5 cycles of streaming. The bi-prediction
+average ``(p0 + p1 + 1) >> 1`` of the two lists' rows is formed on the write into the
+candidate's slot of the prediction store.
+
+Skip test (``fv_md_skip``). It starts when slot 0's luma and chroma prediction is complete
+(start transfer in cycle 0; prediction and source held on its inputs in FV_SRCW layout until
+done). Cycles 1..24 feed one block a cycle: the 16 luma 4x4 blocks, then Cb 0..3 and Cr 0..3
+(chroma4x4BlkIdx order): residual register (source minus prediction, 9 bits), ``fv_tq_fwd4``,
+``fv_tq_quant`` with F_INTER (4x4 mode with QP for luma, AC mode with QPc for chroma). The DC
+terms of each component's four blocks are collected and pass through ``fv_tq_had2`` and a
+second ``fv_tq_quant`` in DC mode (Cb in cycles 24..29, Cr in 28..33). The test passes when
+every level is zero (an OR over all lanes, accumulated); the result event is in cycle 34, and
+the next start is accepted in cycle 35. QPc is Table 8-15 of Clip3(0, 51, QP + CQPO)
+(``fv_tq_qp_tab``).
+
+Chroma reference for the skip test. The skip test needs the exact chroma prediction of the skip
+or direct motion, and chroma is not in the belt (doc/architecture.rst, reference data). md
+reads it through ``md_mc_crd``, a read port served by mc's chroma fetch (client CFETCH) and
+proposed for doc/interfaces.rst: a request carries LIST, TAG and the top-left integer chroma
+sample (CX, CY) = (8 MBX + (mvC.x >> 3), 8 MBY + (mvC.y >> 3)) of a 9x9 area (mvC = the luma
+MV in eighth chroma samples, clause 8.4.1.4); mc clamps the coordinates to the coded picture
+(the padding rule of doc/algorithms-coding.rst, Motion compensation), reads the covering chroma
+tiles and returns nine ``rvalid`` beats in request order, beat r holding Cb samples 0..8 of area
+row r in bits [71:0] and Cr samples 0..8 in bits [143:72] (MD_CRD_W = 144). MD_CRQ_W = 1 (LIST)
++ FV_TAG_W + 2 x (FV_PIX_X_W - 1). The port has no back-pressure on responses; md reserves the
+buffer entry before the request. md sends the requests of every distinct (list, MV) of slot 0
+as soon as the context response has arrived and the candidate is known to be usable; a P MB has
+one request, a B MB at most four. ``fv_md_cmc`` (one per list) then forms the prediction from
+the nine beats, one row of eight Cb and eight Cr samples a cycle: ``((8 - xF)(8 - yF) A + xF
+(8 - yF) B + (8 - xF) yF C + xF yF D + 32) >> 6``, in two stages (the four weights and the row
+pair; the four products and the sum with the shift); output row r is valid two cycles after
+area row r + 1. The bi-prediction average is formed on the write into slot 0.
+
+SATD of the inter candidates (``fv_md_satd``). Four ``fv_md_satd4`` read one 8x8 quadrant of
+the source and of a prediction a cycle (start transfer in cycle 0, quadrants in cycles 1..4,
+the result event in cycle 10): SATD8 of each quadrant and the partition sums (SATD16; 16x8 top
+and bottom; 8x16 left and right; at most 522,240, so no saturation). Order: slot 0, slot 1,
+slot 2, each once its prediction is complete. The intra costs have their own four units in
+``fv_md_intra`` (below), so that they run while the inter predictions are still being formed.
+
+Rates and MVPs (``fv_md_mvp``). MVP queries are sent in this order, each when its inputs are
+known: slot 1 (REF and MV of its partitions), slot 2 unless it is B_8x8, and for P_Skip the
+16x16 query (PT 16x16) that gives MVD[0] = SKMV - MVP for tq's carrier conversion. A B_8x8
+slot needs its quadrants in order: for quadrant q the query carries the chosen motion of
+quadrants 0..q - 1 and the search motion of q; the response gives MVP for q, then Jq(search) =
+SATD8 + LR(len_ue(sub_mb_type) + mvd bits) is compared with Jq(direct) = SATD8(direct) +
+LR(len_ue(0)), direct winning ties, before the next query; direct not usable leaves only the
+search choice. mvd components use 15-bit differences; ``len_se`` is a leading-one detector.
+``fv_md_rate`` turns a candidate (PT, PD per partition, MVs, the MVPs of the response, SATD)
+into its mvds, the bits of each partition (sub_mb_type length for 8x8 types plus the len_se of
+its mvd components: the Jq terms of B_8x8), R with len_ue(mb_type), and J = SATD + LR(QP, R),
+saturating, in five pipelined stages.
+
+Intra costs (``fv_md_intra``). J_I16 = D16(m16) + LR(QP, len_ue(mbt_I16(m16))), m16 the lowest
+D16 (lower mode on ties); chroma: Jc(m) = SATD(Cb) + SATD(Cr) + LR(QP, len_ue(m)), lowest wins,
+lower mode on ties; only allowed modes compete. Fixed schedule from the start transfer (cycle
+0, when the context is present): the generators ``fv_md_i16p`` and two ``fv_md_cip`` (Cb, Cr)
+take the context edges in cycle 0 and are ready in cycle 5, as are the five LR values
+LR(QP, 1, 3, 5, 7, 9) (every mode-bit length used: len_ue(mbt_I16) is 3 or 5 in I slices, 5
+or 7 in P, 9 in B; len_ue of the chroma mode 1, 3, 3, 5). Cycles 5..20 generate the 16x4 strips
+of luma modes 0..3 (four strips each), cycles 21..28 the Cb and Cr blocks of chroma modes 0..3;
+modes that are not allowed are generated and ignored. Four ``fv_md_satd4`` take the four 4x4
+blocks of each strip or 8x8 block in the cycle after its generation; the sum of the four is
+registered and accumulated per mode (last in cycle 34). Cycle 35 compares D16 and forms Jc,
+cycle 36 forms J_I16 and the chroma choice. Cycles 37..53 regenerate the strips of m16 (one
+every four cycles) and write the 16 luma words (cycles 38..53, presented one cycle later),
+cycle 53 the chroma blocks of the chosen mode, written as words 16..23 in cycles 54..61;
+the done event with J_I16, m16 and the chroma mode is in cycle 63. F writes these 24 words to
+FLB words 24..47 of the MB's half.
+
+F's best (``fv_md_dec`` with Intra4x4 absent). In the order of doc/algorithms-coding.rst, Final
+mode decision, step 2, without I4:
+P slice: P types in the order 16x16, 16x8, 8x16, 8x8 (slot 1 and 2 by that order), then I16;
+B slice: B_Direct_16x16 (slot 0 when usable), the delivered types in the order 16x16, 16x8,
+8x16, B_8x8, then I16; I slice: I16. A later candidate replaces the best only when strictly
+lower. When the skip test passes (P_Skip or B_Skip), the MB is that skip kind and F marks the
+record so that L skips the loop.
+
+F to L handoff
+--------------
+
+A two-entry register FIFO (MD_FLR_W bits) plus the FLB half. F pushes when every F result is
+present and the FLB writes are done; L pops when it starts the MB. Fields:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Meaning
+   * - MBH
+     - MB header (QP, AVL, FT, TAG, POS, ...)
+   * - SKIP
+     - 1: the skip test passed; the MB is P_Skip or B_Skip, L runs no loop
+   * - BMBK, BPT, BPD[4], BSPT[4], BREF[8], BMV[8], BMVD[8]
+     - F's best candidate (MBK, partition type, directions, sub-partitions, per-quadrant
+       REF and MV, per-partition mvd) as FV_MDR encodes them; for skip the derived motion and,
+       for P_Skip, MVD[0] = SKMV - MVP16
+   * - BJ
+     - cost of F's best (FV_COST_W)
+   * - I16M, CIM
+     - chosen Intra16x16 and chroma modes
+   * - I4A[4], I4B[4]
+     - context Intra4x4 neighbor modes
+   * - TOP[16], TRT[4], TLY, LFT[16]
+     - context luma edges (unfiltered reconstruction of B, C, D, A)
+
+L: Intra4x4 loop
+----------------
+
+Block schedule. Block (x, y) (4x4 column x, row y of the MB) depends on its left, top and
+top-left blocks and on its top-right block when that block precedes it in luma4x4BlkIdx order
+(doc/algorithms-coding.rst, Availability). A block is issued 19 cycles after the latest issue
+of the blocks it depends on (the block pipeline below), one block per cycle at most. This gives
+the fixed issue table below, in loop cycles counted from the start transfer (cycle 0); the
+source rows of block k are read in loop cycles I - 9 .. I - 6 when it is the first of a pair
+issued in consecutive cycles, otherwise I - 5 .. I - 2 (I its issue cycle). The issue
+register set of block k is k mod 2; the next block using a set is issued at least 19 cycles
+later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 18 18 36
+
+   * - k
+     - (x, y)
+     - luma4x4BlkIdx
+     - issue cycle I
+     - latest dependencies
+   * - 0
+     - (0, 0)
+     - 0
+     - 6
+     - context only
+   * - 1
+     - (1, 0)
+     - 1
+     - 25
+     - (0, 0)
+   * - 2, 3
+     - (2, 0), (0, 1)
+     - 4, 2
+     - 44, 45
+     - (1, 0); (1, 0) as top-right
+   * - 4, 5
+     - (3, 0), (1, 1)
+     - 5, 3
+     - 63, 64
+     - (2, 0); (0, 1)
+   * - 6, 7
+     - (2, 1), (0, 2)
+     - 6, 8
+     - 83, 84
+     - (1, 1); (1, 1) as top-right
+   * - 8, 9
+     - (3, 1), (1, 2)
+     - 7, 9
+     - 102, 103
+     - (2, 1); (0, 2)
+   * - 10, 11
+     - (2, 2), (0, 3)
+     - 12, 10
+     - 122, 123
+     - (1, 2); (1, 2) as top-right
+   * - 12, 13
+     - (3, 2), (1, 3)
+     - 13, 11
+     - 141, 142
+     - (2, 2); (0, 3)
+   * - 14
+     - (2, 3)
+     - 14
+     - 161
+     - (1, 3)
+   * - 15
+     - (3, 3)
+     - 15
+     - 180
+     - (2, 3)
+
+The dependency chain has ten steps (x + 2y = 0 .. 9); where both blocks of a step depend on the
+second block of the previous step (steps 4, 6 and 8), the pair slips by one cycle, so the last
+block issues at 6 + 9 x 19 + 3 = 180.
+
+Block pipeline. Cycle c is the loop cycle in which a block is issued: its issue registers load
+at the end of c:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Valid in
+     - Stage
+   * - c + 1
+     - P: issue registers of set k mod 2: the nine predictions of ``fv_md_i4pred`` and the
+       allowed mask from the neighbor samples (line registers, or the reconstruction of
+       ``fv_tq_blk4`` forwarded in the cycle it is valid), predIntra4x4PredMode, the block's
+       source strip (four rows read from FLB before the issue), QP, LR(QP, 1) and LR(QP, 4);
+       held until the set's next issue
+   * - c + 2 .. c + 5
+     - S1..S4: nine ``fv_md_satd4`` in parallel (SATD4 of each mode)
+   * - c + 6
+     - C1: ``fv_md_i4cmp`` stage 1: J4(m) = SATD4(m) + LR (20 bits, saturating; disallowed
+       modes are excluded by the mask), the 36 pairwise ``<=`` compares
+   * - c + 7
+     - C2: one-hot winner (lowest J4, lower mode on ties), chosen mode, its prediction and
+       residual selected; this register is ``fv_tq_blk4``'s input (QP_row, intra)
+   * - c + 19
+     - ``tq_rec_valid``: the 16 reconstructed samples (12 cycles after the input); the
+       dependent blocks' P stage uses them in this cycle, and the line registers take them
+       at its end
+
+Hence the dependency distance 19 = 1 (P) + 4 (SATD) + 2 (compare and select) + 12
+(``fv_tq_blk4``).
+The levels of ``fv_tq_blk4`` (5 cycles) are not used by md: tq recomputes them identically.
+
+Neighbor line registers (per MB, loaded from the F to L record at loop start):
+
+- ``TOPL[0..19]``: the row above each block column: TOP[0..15] and TRT[0..3] of the context; a
+  block's reconstruction writes its bottom row into TOPL[4x .. 4x + 3].
+- ``LEFTL[0..15]``: the column left of each block row: LFT[0..15]; a block's reconstruction
+  writes its right column into LEFTL[4y .. 4y + 3].
+- ``CORN[x][y]``: the top-left sample of block (x, y): TLY for (0, 0), TOP[4x - 1] for y = 0,
+  LFT[4y - 1] for x = 0, else the bottom-right reconstructed sample of block (x - 1, y - 1),
+  captured when that block reconstructs (before blocks (x - 1, y) and (x, y - 1) overwrite
+  TOPL and LEFTL).
+
+Top-right samples of block (x, y): TOPL[4x + 4 .. 4x + 7] when available (y = 0 and x < 3: MB B;
+(3, 0): MB C; inside the MB: blocks 2, 6, 8, 9, 12, 10, 14 only), else TOPL[4x + 3] replicated
+(clause 8.3.1.2). Availability of top, left and top-left follows MBH AVL for the MB edges and
+is always true inside the MB. TOPL[4x + 4 ..] of a top-right block inside the MB is still that
+block's bottom row when the block reads it, because the block below the top-right block is
+issued later.
+
+Modes. predIntra4x4PredMode = 2 when the left or top block is in an unavailable MB
+(dcPredModePredictedFlag), otherwise Min(mode A, mode B), with the chosen mode of a block of
+this MB or I4A / I4B of the context (2 for a neighbor MB that is not Intra4x4). The chosen mode
+of a block is known at C2 (c + 7), well before the dependent block's P stage (c + 19). I4C =
+{mode == pred, mode < pred ? mode : mode - 1} (3 low bits; 0 when equal).
+
+Results. At C2 of every block the loop reports the block (luma4x4BlkIdx, chosen mode, chosen
+prediction; ``md_i4_blk_*``). J_I4 = the saturating sum of the 16 J4 plus LR(QP,
+len_ue(mbt_I4)) (the sum starts from LR plus the J4 of block 0, so no clear is needed between
+MBs), reported with the chosen modes I4M and the coded modes I4C, both in luma4x4BlkIdx order,
+in loop cycle 188 (``md_i4_done_*``, one cycle after C2 of block 15). L collects the chosen
+prediction in a strip register (4 rows x 16 samples) and writes words 24 + 4y .. 27 + 4y of
+the md to tq half when the strip's last block has passed C2.
+
+Loop occupancy. After the issue of block 15 (loop cycle 180) no block of the MB reads a line
+register. The loop accepts the next start in cycle 181: the interval is 181 cycles, the latency
+188. Everything a later block of the old MB still needs travels in its issue register set, and
+the reconstructions of the old MB that arrive after the new start are not written (an epoch
+bit in ``fv_tq_blk4``'s sideband tells them apart); the first compare output of the new MB
+(cycle 181 + 13) comes after the last one of the old MB (cycle 187).
+
+Interface of ``fv_md_i4loop`` (inside L): start stream ``md_i4_start_valid/ready`` with QP, frame
+type, MBH AVL and the context fields TOP, TRT, TLY, LFT, I4A, I4B (ready only in the idle state,
+from a register); source read port ``md_i4_src_rd_en``, ``md_i4_src_rd_row`` (luma row 0..15 of
+the MB) with ``md_i4_src_rd_data`` one cycle later (L maps it to FLB words 0..15 of the MB's
+half); events ``md_i4_blk_*`` and ``md_i4_done_*``.
+
+L: decision and outputs
+-----------------------
+
+Decision. With SKIP set the MB is P_Skip or B_Skip. Otherwise I4 wins when J_I4 < BJ
+(strictly, one comparator: Intra4x4 is the last candidate of the order, so this is the rule of
+``fv_md_dec`` applied to all candidates), else F's best stands (Intra16x16 before Intra4x4 on
+equal cost; inter before intra). The FV_MDR header takes MBH, MBK, PT, PD, SPT, REF, MV, MVD
+from the winner (intra: REF = FV_REFIDX_NONE, MV and MVD zero), I16M, I4C (Intra4x4 only, else
+zero) and CIM (intra kinds only).
+
+md to tq writes (``fv_md_out``), into half ``wh`` while md's free count is at least 1: the 24
+source words (from FLB, during the loop), the chroma intra prediction (8 words, from FLB, words
+40..47 to 40..47) for intra kinds, and the luma prediction: Intra4x4 strips from the loop as
+they complete; if Intra16x16 wins, the 16 I16 prediction words from FLB (24..39), which replace
+the I4 strips already written. Inter and skip MBs write only the source. ``md_tq_hdr_valid``
+rises in the cycle after the last write; at the header transfer L toggles ``wh`` and
+decrements the free count; each ``md_tq_rel`` pulse increments it a cycle later.
+
+ME-final write-back. ``md_nbr_wm`` carries MBH, MBK, REF[8] and MV[8] of the winner (skip and
+direct: the derived motion; intra: REF = FV_REFIDX_NONE, MV = 0) and I4M[16] (the chosen
+Intra4x4 modes, 2 for every other kind). It is offered with the decision, independently of the
+md to tq header; L takes the next MB's decision only when both have been transferred.
+
+Cycle budget
+------------
+
+L per MB (loop cycles from the pop of the F to L record; no downstream stall):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Cycle
+     - MB kind
+     - Event
+   * - 0
+     - all
+     - pop, line registers and per-MB constants (QP, LR(1), LR(4), availability)
+   * - 1 .. 188
+     - intra-capable
+     - loop; J_I4 at 188
+   * - 189, 190
+     - all
+     - decision; FV_NWM offered at 191
+   * - 191 .. 206
+     - I16 winner
+     - 16 prediction words; header at 207
+   * - 191
+     - other winners
+     - header (the source and the chroma and I4 words were written during the loop)
+
+The next MB's loop starts at cycle 181 of the current one, so L accepts one MB every 181 cycles
+and stays within the 200-cycle budget of doc/architecture.rst; the tail of an MB (to cycle 207
+for an Intra16x16 winner) overlaps the next MB's loop. The next MB's md to tq words wait for the
+current MB's header transfer, because the stage handoff lets md write only its current write
+half (``wh`` toggles at the header transfer, doc/interfaces.rst): its source and chroma copy
+(32 words) then runs in the free cycles of the write port, and its first Intra4x4 strip is
+ready at loop cycle 70, after the copy. A skip MB (SKIP = 1) takes the 24-word source copy and
+the header in L, about 27 cycles.
+
+F per MB, worst case (B MB, both lists, delivered types 16x8 and B_8x8 with bi-prediction,
+direct with two MVs per list, no region reuse, multi-camera, block reads granted at once,
+BRD_LAT = 7, chroma read latency R):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Cycles
+     - Work
+   * - 0 .. 26
+     - header, FMR and source reads, fme release; context wait (0 in steady state), query,
+       response at 6
+   * - 7 .. 30
+     - MC reachability (2), MVP query of slot 1 (from 3); Intra16x16 and chroma SATD (24
+       cycles on the SATD datapath, from the context edges)
+   * - 9 .. 9 + R + 12
+     - chroma reads of the direct MVs (at most four requests), chroma MC and skip test
+   * - 9 .. 150
+     - prediction jobs per list: direct four 8x8 jobs (13 rows each), 16x8 two jobs (13), B_8x8
+       four jobs (13): 130 rows of streaming, 65 on each of the list's two interpolators, plus
+       their 6-cycle latency; 10 regions of 4 reads each on the shared block port, 40 requests
+       (the port serves md at least once every four accesses)
+   * - to 170
+     - SATD of slots 0..2 (12 cycles), B_8x8 quadrant decisions (4 x 8), best candidate, FLB
+       intra prediction writes (24, overlapped), push to L
+
+The worst-case F time is about 170 cycles with uncontended block reads and R <= 130; P MBs need
+about half. Contention on the block port (rfn, mc and the fill writer share it, doc/refc.rst)
+and chroma read latency above 130 cycles lengthen F directly; these are the figures the unit
+test must measure. The average over I, P and B frames, not the worst case, is what the
+240-cycle target of doc/architecture.rst constrains, but every stage must hold 200 cycles in
+steady state: a B MB of the worst kind above with heavy port contention can exceed it, and the
+performance test reports the distribution.
+
+Timing (2 ns)
+-------------
+
+- ``fv_md_satd4``: stage 1 holds the difference (9 bits) and both row butterfly levels (10 and
+  11 bits); stage 2
+  both column levels (12 and 13 bits); stage 3 the absolute values (13 bits) and a 16-to-4
+  carry-save reduction with four final adds of 15 bits; stage 4 two add levels (16 and 17 bits),
+  the ``+ 1`` and the shift.
+- ``fv_md_i4cmp``: stage 1 one 20-bit add with saturation and the compares (36 comparators of
+  20 bits in parallel, one level); stage 2 an 8-input AND per mode and a 9:1 one-hot multiplexer
+  of 16 x 8 + 16 x 9 bits.
+- ``fv_md_i4pred``: the longest mode (DDL, VR, HD, HU) is ``(a + 2b + c + 2) >> 2`` on 8-bit
+  samples: two adds of 10 bits, behind a 2:1 forwarding multiplexer.
+- ``fv_md_lr``: an 11 x 9-bit product (about a 16x16 multiply, 1.5 ns) and the rounding add.
+- Interpolation: one 6-tap row sum (five adds of 13 to 15 bits as a 6-input carry-save tree
+  and one carry-propagate add) per stage.
+
+Checkers
+--------
+
+dv/assert/md/fv_md_chk.sv, bound by dv/assert/md/fv_md_bind.sv. Bound to ``fv_md_i4loop``
+(the module that exists): known control values after reset; the state and loop counter in
+range; a start only in the idle state; a block issued only in the cycles of the issue table and
+in its order; every ``fv_tq_blk4`` input followed by a reconstruction exactly 12 cycles later
+and every compare output 7 cycles after an issue; the chosen mode allowed (its mask bit set);
+the block events of an MB in the issue order; ``md_i4_done_valid`` exactly once per MB, one
+cycle after the event of block 15. To be added with fv_md: the stream rules
+on every stream of the unit, per-half ownership of the fme to md and md to tq handoffs, one
+context query per MB in coding order after the scoreboard wait, FIN = 1 on every context
+response, block reads only while the MB's lease is held (between its grant and its release),
+one response per read.
+
+Status
+------
+
+Written, lint-clean (Verilator -Wall with the project waivers, and slang; the modules with
+configuration parameters, ``fv_md_fin``, ``fv_md_reach`` and ``fv_md_breg``, in both shipped
+configurations) and elaborated by Yosys (``read_slang`` and the project's elaboration checks),
+each as a top of its own: ``fv_md_lr``, ``fv_md_satd4``, ``fv_md_i4pred``, ``fv_md_i4cmp``,
+``fv_md_i4loop`` (the Intra4x4 loop with ``fv_tq_blk4``), ``fv_md_plane``, ``fv_md_i16p``,
+``fv_md_cip``, ``fv_md_intra``, ``fv_md_skip``, ``fv_md_fin``, ``fv_md_interp``, ``fv_md_cmc``,
+``fv_md_rate``, ``fv_md_reach``, ``fv_md_dec``, ``fv_md_satd`` and ``fv_md_breg``. The checker
+fv_md_chk covers ``fv_md_i4loop`` only.
+
+Checked by cycle-level simulations outside the project's test list (Verilator, random initial
+state): ``fv_md_i4loop``, ``fv_md_intra``, ``fv_md_skip``, ``fv_md_interp``, ``fv_md_cmc``,
+``fv_md_satd``, and ``fv_md_breg`` feeding ``fv_md_interp`` (against a belt-read model with
+random latency and back-pressure, multi-camera parameters) against the reference model's
+functions; ``fv_md_rate``, ``fv_md_reach`` and ``fv_md_dec`` against the rules of this page, of
+doc/algorithms-me.rst and of doc/algorithms-coding.rst; ``fv_md_fin`` against its interface
+rules. The project has no md unit test yet.
+
+Not written: ``fv_md`` (the unit top), ``fv_md_f`` and ``fv_md_l`` (control, including the job
+sequencing, the B_8x8 quadrant decisions and the skip-test chroma reads), ``fv_md_mvp`` (query
+sequencer), ``fv_md_out``, the F to L record FIFO, the prediction store and the FLB and md to tq
+writers. The unit is therefore not at the top level.
+
+Decisions and open points
+-------------------------
+
+- Two sub-stages (F and L): the Intra4x4 loop's 188 cycles and the inter prediction work both
+  start from the context response, so one 200-cycle slot cannot hold both in series; in two
+  sub-stages md holds two MBs, which the pipeline's in-order rule allows (doc/architecture.rst,
+  the designers may split stage 5).
+- Chroma reference for the skip test: doc/interfaces.rst gives md no chroma source, while the
+  skip test of doc/algorithms-coding.rst quantizes the chroma residual. This page proposes the
+  ``md_mc_crd`` port served by mc's chroma fetch (client CFETCH, so the client list of
+  doc/mem.rst does not change); mc's page must add the arbitration between md's requests and
+  its own. The alternative, a twelfth memory client for md, changes the memory port.
+- md reads the belt for every inter candidate, not only for P_Skip and direct as the port table
+  of doc/interfaces.rst says: the candidate costs use the exact MC prediction, and the fme to md
+  buffer carries only the source.
+- The fme to md buffer is released after the copy (cycle 26), so F's holding the MB does not
+  hold fme.
+- P_Skip's MVD[0] (skip MV minus the 16x16 MVP) is delivered for every P_Skip MB, as doc/tq.rst
+  needs for the carrier conversion.
