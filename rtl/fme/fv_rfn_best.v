@@ -109,17 +109,17 @@ module fv_rfn_best #(
     av_xp & av_yp, av_yp, av_xm & av_yp, av_xp, av_xm, av_xp & av_ym, av_ym, av_xm & av_ym
   };
 
-  // Best registers per list and partition
-  reg [KEY_W-1:0] bk_key[0:2*NP-1];
-  reg [1:0] bk_n[0:2*NP-1];
-  reg [8*COST_W-1:0] bk_nc[0:2*NP-1];
-
+  // Best registers per list and partition, declared per element (plain registers: as one
+  // array, synthesis would collect them into a memory larger than the flow accepts in flops)
   generate
     for (gp = 0; gp < 2 * NP; gp = gp + 1) begin : g_best
       localparam integer L = gp / NP;  // list
       localparam integer P = gp % NP;  // partition
+      reg  [   KEY_W-1:0] bk_key;
+      reg  [         1:0] bk_n;
+      reg  [8*COST_W-1:0] bk_nc;
       wire [   KEY_W-1:0] cand = {ln_cost[CTR][P*COST_W+:COST_W], c_tail};
-      wire                take = c_vld & (c_list == L[0]) & (c_first | (cand < bk_key[gp]));
+      wire                take = c_vld & (c_list == L[0]) & (c_first | (cand < bk_key));
       wire [8*COST_W-1:0] nc_d;
       genvar gn;
       for (gn = 0; gn < 8; gn = gn + 1) begin : g_nc
@@ -129,17 +129,15 @@ module fv_rfn_best #(
       end
       always @(posedge clk) begin
         if (take) begin
-          bk_key[gp] <= cand;
-          bk_n[gp]   <= c_info[INF_N+:2];
-          bk_nc[gp]  <= nc_d;
+          bk_key <= cand;
+          bk_n   <= c_info[INF_N+:2];
+          bk_nc  <= nc_d;
         end
       end
-      assign best_cost[gp*COST_W+:COST_W] = bk_key[gp][KEY_W-1:TAIL_W];
-      assign best_mv[gp*28+:28] = {
-        ~bk_key[gp][27], bk_key[gp][26:14], ~bk_key[gp][13], bk_key[gp][12:0]
-      };
-      assign best_n[gp*2+:2] = bk_n[gp];
-      assign best_nc[gp*8*COST_W+:8*COST_W] = bk_nc[gp];
+      assign best_cost[gp*COST_W+:COST_W] = bk_key[KEY_W-1:TAIL_W];
+      assign best_mv[gp*28+:28] = {~bk_key[27], bk_key[26:14], ~bk_key[13], bk_key[12:0]};
+      assign best_n[gp*2+:2] = bk_n;
+      assign best_nc[gp*8*COST_W+:8*COST_W] = bk_nc;
     end
   endgenerate
 
