@@ -452,5 +452,8 @@ result entry, region block and source word with the reference model's motion sea
 (dv/model, ``fvm_dpi_me_run``: its coarse results drive the record, its refinement results are
 expected), 200 MBs per run (P, B, I and mixed, with random belt back-pressure and latency,
 header back-pressure and release delays, random initial state), seeds 1 to 12, both
-configurations, checker bound: no mismatch and no assertion failure. The unit test of
-doc/testplan.rst is not written yet.
+configurations, checker bound: no mismatch and no assertion failure. The unit tests
+``fv_rfn_multicam`` and ``fv_rfn_sensor`` (dv/unit/rfn, in make test) check the same against the
+model: every header, result entry, region block and source word, with random belt latency and
+back-pressure, and print the interval per MB with ideal timing (P 125 cycles with three windows,
+90 with two, B 160, I 28, in both configurations).

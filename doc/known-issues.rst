@@ -27,7 +27,7 @@ Built but not yet instantiated in ``fv_venc``:
   ``fv_ime_multicam_lat5``);
 - dbf (deblocking filter; unit tests ``fv_dbf``, ``fv_dbf_sensor``);
 - mc (motion compensation, stage 6a of tq; no unit test yet);
-- rfn (refinement half of fme; no unit test yet).
+- rfn (refinement half of fme; unit tests ``fv_rfn_multicam``, ``fv_rfn_sensor``).
 
 Their timing on their own is under missed targets.
 
@@ -67,8 +67,8 @@ Their timing on their own is under missed targets.
   flip-flops in both configurations (256 absolute differences per cycle everywhere), large for
   the sensor-node layout.
 - Refinement: the interval per MB is 35 windows + 20 cycles (P 125, B 160) with the 7-cycle block
-  read of doc/refc.rst, not the 2-cycle read that doc/algorithms-me.rst budgets; figures from a
-  bench outside the suite (doc/fme.rst).
+  read of doc/refc.rst, not the 2-cycle read that doc/algorithms-me.rst budgets; measured by
+  ``fv_rfn_multicam`` and ``fv_rfn_sensor`` (P 125 with three windows, 90 with two, B 160, I 28).
 - md: the unit top ``fv_md``, the F and L control (job sequencing, B_8x8 quadrant decisions,
   skip-test chroma requests), the MVP query sequencer and the output stage are not built; the
   built modules (doc/md.rst, status) were checked against the model on a bench outside the
@@ -198,7 +198,7 @@ and removal checks of the unbuffered reset nets wait for the layout flow, syn/st
   fv_tq_mb (rtl/tq/tq.f) +61.9 ps, fv_src (rtl/src/src.f) +761.2 ps, fv_rc (rtl/rc/rc.f)
   +666.4 ps, fv_rfc (rtl/refc/refc.f) +296.4 ps, fv_ime (rtl/ime/ime.f) +447.7 ps, fv_dbf
   (rtl/dbf/dbf.f) +123.2 ps, fv_vlc (rtl/ec/ec.f) +617.9 ps, fv_nal (rtl/ec/nal.f) +162.7 ps,
-  fv_mc (rtl/tq/mc.f) -220.3 ps (missed). Refinement (fv_rfn) has not been timed on its own yet.
+  fv_mc (rtl/tq/mc.f) -220.3 ps (missed), fv_rfn (rtl/fme/rfn.f) +596.1 ps.
 - fv_mc misses the 2 ns clock by 220.3 ps (``make synth SYNTH_TOP=fv_mc SYNTH_F=rtl/tq/mc.f
   SYNTH_SDC=syn/fv_unit.sdc``): the read enable of the luma response buffer (fv_mc_lrd,
   ``st_rd``) is formed in the cycle of the read from the job FIFO's state and drives the whole

@@ -224,8 +224,8 @@ The hardest units have testbenches of their own; expected values come from the r
      - P with 2 and 3 windows, B, I, mixed; equal costs across windows; belt back-pressure and
        latency; header back-pressure; late and early releases; random initial state
      - ``fv_rfn_multicam``, ``fv_rfn_sensor``
-     - sv
-     - planned
+     - cmd
+     - registered
    * - Mode decision against the model: Intra4x4 loop (issue table, forwarding, predicted
        modes, J_I4), Intra16x16 and chroma decisions, skip test, luma and chroma MC of
        candidates, MC reachability, mvd and rate, decision order, fme and nbr handoffs, cycles
