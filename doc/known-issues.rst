@@ -76,8 +76,8 @@ Their timing on their own is under missed targets.
 - md: F's worst case (B, both lists, direct with two MVs, 16x8 and B_8x8 bi-predicted) is about
   185 cycles with uncontended block reads (an estimate, doc/md.rst); block-port contention or
   chroma reads over about 130 cycles exceed the 200-cycle budget.
-- mc: sensor-node MBs with Bi in every quadrant take 191 cycles per MB with 100-cycle chroma
-  reads (9 cycles of margin under the 200-cycle stage budget), a figure from a bench outside
+- mc: sensor-node MBs with Bi in every quadrant take 192 cycles per MB with 100-cycle chroma
+  reads (8 cycles of margin under the 200-cycle stage budget), a figure from a bench outside
   the suite (doc/mc.rst).
 - mc: the md-to-mc chroma read port ``md_mc_crd`` and mc's observation of md's header stream are
   specified in doc/mc.rst (and doc/md.rst), not yet in doc/interfaces.rst.
@@ -198,12 +198,7 @@ and removal checks of the unbuffered reset nets wait for the layout flow, syn/st
   fv_tq_mb (rtl/tq/tq.f) +61.9 ps, fv_src (rtl/src/src.f) +761.2 ps, fv_rc (rtl/rc/rc.f)
   +666.4 ps, fv_rfc (rtl/refc/refc.f) +296.4 ps, fv_ime (rtl/ime/ime.f) +447.7 ps, fv_dbf
   (rtl/dbf/dbf.f) +123.2 ps, fv_vlc (rtl/ec/ec.f) +617.9 ps, fv_nal (rtl/ec/nal.f) +162.7 ps,
-  fv_mc (rtl/tq/mc.f) -220.3 ps (missed), fv_rfn (rtl/fme/rfn.f) +596.1 ps.
-- fv_mc misses the 2 ns clock by 220.3 ps (``make synth SYNTH_TOP=fv_mc SYNTH_F=rtl/tq/mc.f
-  SYNTH_SDC=syn/fv_unit.sdc``): the read enable of the luma response buffer (fv_mc_lrd,
-  ``st_rd``) is formed in the cycle of the read from the job FIFO's state and drives the whole
-  2048-bit RAM, a net of 226 fF that synthesis leaves unbuffered (1.46 ns); the enable has to
-  come from a register (a read one cycle earlier) before mc is connected at the top level.
+  fv_mc (rtl/tq/mc.f) +423.3 ps, fv_rfn (rtl/fme/rfn.f) +596.1 ps.
 
 Checks not yet run
 ==================

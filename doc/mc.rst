@@ -29,7 +29,7 @@ Modules
      - stage top: observes md's header stream, three record queues, output-half claims,
        header to tq, write-port multiplexer
    * - ``fv_mc_lrd``
-     - 7 cycles or more (rfc)
+     - rfc latency, then 4 cycles from a job's last response to its first row
      - luma block reads per job, response buffer, footprint row streaming, lease release
    * - ``fv_mc_lflt``
      - 10 cycles per row
@@ -199,6 +199,17 @@ responses are in, reads the rows of footprint row k = 0..12 one row per cycle (t
 holds the block between reads), selects block row (oy + k) mod FV_RD_BLK, joins the column
 groups to 16 pixels and shifts by ox to the 13 footprint pixels. Jobs stream back to back.
 
+Streamer stages: R decides the read of row k (a job starts from the descriptor FIFO, the count
+of complete jobs and ``lr_wr_ok``) and registers it; A reads the RAMs with read enable (the
+valid of A, also the enable of D) and address straight from flip-flops, so the enable net that
+reaches every RAM macro carries no logic; D selects and aligns; O is the register on
+``lr_row_*``. A job's first row is on ``lr_row_*`` four cycles after its last response at the
+earliest. A slot is freed (``is_jobs_q``) at the edge of its last read, and the next response
+into it comes at least two cycles later (a new job's request, then the rfc latency), so no read
+meets a write of the same word. The write address comes from its own register, a copy of the
+write slot counter held inverted (so that synthesis keeps it apart from the counter), so the
+counter's increment does not see the load of the address net either.
+
 Luma datapath
 -------------
 
@@ -345,9 +356,10 @@ Cycles per MB
 
 Per MB, with J luma jobs (4 for one list, 8 for Bi in every quadrant) and R chroma regions:
 
-- luma: J x (1 + NRD) issue cycles (NRD = 1 / 4) and J x 13 streaming cycles, first row after
-  the rfc latency (7 cycles when granted at once), last word 10 cycles after the last row;
-  lease release after the last response;
+- luma: J x (1 + NRD) issue cycles (NRD = 1 / 4) and J x 13 streaming cycles, first row 4
+  cycles after the job's last response, which follows its request by the rfc latency (7 cycles
+  when granted at once), last word 10 cycles after the last row; lease release after the last
+  response;
 - chroma fetch: R x 5 planning cycles plus one cycle per burst, then the memory latency;
 - chroma: 3 setup cycles, then J x 5 row cycles, about 6 cycles of drain, 8 write cycles.
 
@@ -358,13 +370,13 @@ CFETCH latency 100 cycles, belt latency 7 cycles, no back-pressure), steady stat
 MB stream                      multi-camera   sensor-node
 ============================== ============== ==============
 P, 16x16, one MV               134 cycles/MB  144 cycles/MB
-B, Bi in every quadrant, 4 MVs 163 cycles/MB  191 cycles/MB
+B, Bi in every quadrant, 4 MVs 163 cycles/MB  192 cycles/MB
 ============================== ============== ==============
 
 The period is that of mc and the tq stand-in together: md offers MB n + 1 only when tq has
 released MB n - 1, so mc has one tq period (about 110 cycles) to fetch chroma for MB n + 1 with
 the memory latency inside it. All four figures are inside the 200-cycle stage budget of
-doc/architecture.rst; the sensor-node Bi case has 9 cycles of margin (64-bit beats double the
+doc/architecture.rst; the sensor-node Bi case has 8 cycles of margin (64-bit beats double the
 CFETCH beats).
 
 Abort and errors
@@ -409,8 +421,12 @@ frame with MVs reaching outside the picture, belt and memory models with random 
 back-pressure, a tq stand-in, 80 md chroma reads per run checked against the clamped
 reference samples, expected predictions from the reference model's
 ``mc_partition`` of dv/model, the mc and common-cell checkers bound, 40 seeds per configuration
-with a random initial state, every prediction byte equal). Not run:
-the unit testbench, synthesis and timing, coverage.
+with a random initial state, every prediction byte equal). ORFS synthesis of fv_mc alone
+(multi-camera configuration, ``make synth SYNTH_TOP=fv_mc SYNTH_F=rtl/tq/mc.f
+SYNTH_SDC=syn/fv_unit.sdc``), timed by OpenSTA at the slow corner before placement: worst setup
+slack +423.3 ps at the 2 ns clock, on the write address of the luma response buffer (an
+unbuffered 225 fF net from its register to the RAM macros). Not run: the unit testbench, the
+layout flow, coverage.
 
 Decisions and open points
 -------------------------

@@ -7,7 +7,8 @@
 //   its 13 footprint rows (13 pixels each) to fv_mc_lflt, one row per cycle, jobs back to back.
 //   After the MB's last response (intra MBs: at once) it sends the lease release. The first
 //   job of an MB streams only with lr_wr_ok (an output half may be written) and claims it.
-// Latency: a job streams as soon as its last response is in the buffer (two cycles later).
+// Latency: a job's first footprint row is on lr_row_* four cycles after its last response
+//   (stages R decide, A read, D select, O out); rows follow one per cycle.
 // Handshakes: lr_mb valid/ready (ready pulses when the MB is finished: record read in place);
 //   mc_rfc_brd valid/ready with responses accepted without back-pressure; mc_rfc_rel event;
 //   lr_start pulses when an inter MB starts, lr_claim when its first job streams.
@@ -362,25 +363,34 @@ module fv_mc_lrd #(
   // Response buffer: one RAM per 8-pixel column group at 8x8 reads, word slot * NSX + row
   // ---------------------------------------------------------------------------------------
   reg  [  RD_W-1:0] rb_idx_q;  // response index within the job
-  reg  [SLOT_W-1:0] rb_wslot_q;
+  reg  [SLOT_W-1:0] rb_wslot_q;  // slot of the job being written (counter)
+  // Copy of the write slot for the RAM write address only, held inverted: the address net
+  // reaches every RAM macro, and the counter's own increment must not see that load (an equal
+  // copy would be merged with the counter by synthesis)
+  reg  [SLOT_W-1:0] rb_wadr_n_q;
   reg  [       2:0] rb_ready_q;  // jobs whose responses are all in the buffer
   wire              rb_job_in = rb_resp && (rb_idx_q == RD_LAST);
+  wire [SLOT_W-1:0] rb_wslot_nxt = rb_wslot_q + {{(SLOT_W - 1) {1'b0}}, rb_job_in};
+  wire [SLOT_W-1:0] rb_wadr = ~rb_wadr_n_q;  // equals rb_wslot_q
   wire              st_start;  // the streamer takes a ready job
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rb_idx_q   <= {RD_W{1'b0}};
-      rb_wslot_q <= {SLOT_W{1'b0}};
-      rb_ready_q <= 3'd0;
+      rb_idx_q    <= {RD_W{1'b0}};
+      rb_wslot_q  <= {SLOT_W{1'b0}};
+      rb_wadr_n_q <= {SLOT_W{1'b1}};
+      rb_ready_q  <= 3'd0;
     end else begin
       if (rb_resp) rb_idx_q <= rb_job_in ? {RD_W{1'b0}} : (rb_idx_q + {{(RD_W - 1) {1'b0}}, 1'b1});
-      if (rb_job_in) rb_wslot_q <= rb_wslot_q + {{(SLOT_W - 1) {1'b0}}, 1'b1};
-      rb_ready_q <= rb_ready_q + {2'b00, rb_job_in} - {2'b00, st_start};
+      if (rb_job_in) rb_wslot_q <= rb_wslot_nxt;
+      rb_wadr_n_q <= ~rb_wslot_nxt;
+      rb_ready_q  <= rb_ready_q + {2'b00, rb_job_in} - {2'b00, st_start};
     end
   end
 
   // ---------------------------------------------------------------------------------------
-  // Streamer: stage R reads the rows of footprint row k, stage D selects and aligns them
+  // Streamer: stage R decides the read of footprint row k, stage A reads it from registers
+  // (read enable and address straight from flip-flops), stage D selects and aligns the rows
   // ---------------------------------------------------------------------------------------
   reg               st_act_q;  // a job is streaming
   reg  [       3:0] st_k_q;  // footprint row 0..12
@@ -427,7 +437,7 @@ module fv_mc_lrd #(
     if (st_start) st_jd_q <= jd_data;
   end
 
-  // RAMs
+  // RAM read address of stage R
   wire [       RB_AW-1:0] rb_waddr;
   wire [       RB_AW-1:0] rb_raddr;
   wire [NSX*FV_BRD_W-1:0] rb_rdata;
@@ -435,15 +445,43 @@ module fv_mc_lrd #(
   generate
     if (NSX > 1) begin : g_addr2
       assign rb_wsx   = rb_idx_q[0 +: NSX_W];
-      assign rb_waddr = {rb_wslot_q, rb_idx_q[NSX_W +: NSX_W]};
+      assign rb_waddr = {rb_wadr, rb_idx_q[NSX_W +: NSX_W]};
       assign rb_raddr = {st_slot, st_wrow[3 -: NSX_W]};
     end else begin : g_addr1
       assign rb_wsx   = 1'b0;
-      assign rb_waddr = rb_wslot_q;
+      assign rb_waddr = rb_wadr;
       assign rb_raddr = st_slot;
     end
   endgenerate
 
+  // Stage A: the read decided in stage R, registered; sa_v_q is the RAMs' read enable and the
+  // enable of stage D, straight from a flip-flop. The RAM reads at the end of stage A; the slot
+  // read stays allocated until that edge (is_jobs_q frees it at the same edge, and its next
+  // response is written at least two cycles later).
+  reg             sa_v_q;  // stage valid: RAM read enable
+  reg [RB_AW-1:0] sa_raddr_q;  // RAM read address
+  reg [      3:0] sa_wrow_q;
+  reg [      3:0] sa_k_q;
+  reg [ JD_W-1:0] sa_jd_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sa_v_q <= 1'b0;
+    end else begin
+      sa_v_q <= st_rd;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (st_rd) begin
+      sa_raddr_q <= rb_raddr;
+      sa_wrow_q  <= st_wrow;
+      sa_k_q     <= st_k;
+      sa_jd_q    <= st_jd;
+    end
+  end
+
+  // RAMs
   genvar gx;
   generate
     for (gx = 0; gx < NSX; gx = gx + 1) begin : g_rb
@@ -456,8 +494,8 @@ module fv_mc_lrd #(
         .wr_en  (rb_resp && (rb_wsx == gx[NSX_W-1:0])),
         .wr_addr(rb_waddr),
         .wr_data(mc_rfc_brd_rdata),
-        .rd_en  (st_rd),
-        .rd_addr(rb_raddr),
+        .rd_en  (sa_v_q),
+        .rd_addr(sa_raddr_q),
         .rd_data(rb_rdata[gx*FV_BRD_W +: FV_BRD_W])
       );
     end
@@ -473,15 +511,15 @@ module fv_mc_lrd #(
     if (!rst_n) begin
       sd_v_q <= 1'b0;
     end else begin
-      sd_v_q <= st_rd;
+      sd_v_q <= sa_v_q;
     end
   end
 
   always @(posedge clk) begin
-    if (st_rd) begin
-      sd_wrow_q <= st_wrow;
-      sd_k_q    <= st_k;
-      sd_jd_q   <= st_jd;
+    if (sa_v_q) begin
+      sd_wrow_q <= sa_wrow_q;
+      sd_k_q    <= sa_k_q;
+      sd_jd_q   <= sa_jd_q;
     end
   end
 
