@@ -22,14 +22,13 @@ configurations and passes the designer's smoke simulations (below). The NAL pack
 slice-table writer around the three earlier blocks ``fv_nal_hdr``, ``fv_nal_ep`` and
 ``fv_nal_ring``; it is lint-clean (Verilator -Wall, slang) in both configurations, Yosys
 read_slang elaborates it without latch, loop or driver error, and it passes smoke simulations
-run in a private build folder (`NAL packer`_). It is not yet connected at the top level. Two
-limits are open: the slice-state save and restore of the context record's PK_* fields is not
-built (ring space is reserved per slice instead, `NAL packer`_, admission), and a slice
-dropped after some of its bytes entered ``fv_nal_ring`` (frame aborted mid-slice) advances the
-ring writer's internal offset past CH_BS_WR_PTR (`NAL packer`_, abort). Unit tests in ``make test``:
-``fv_vlc_res`` (residual coder), ``fv_vlc`` (the whole coder), ``fv_vlc_pack`` (bit packer and
-staging writer with fv_nal_ep and fv_nal_ring) and ``fv_vlc_pack_hdr`` (the same with
-fv_nal_hdr's parameter sets and slice headers); the packer top has no unit test yet.
+run in a private build folder (`NAL packer`_). It is not yet connected at the top level. One
+limit is open: the slice-state save and restore of the context record's PK_* fields is not
+built (ring space is reserved per slice instead, `NAL packer`_, admission). Unit tests in
+``make test``: ``fv_vlc_res`` (residual coder), ``fv_vlc`` (the whole coder), ``fv_vlc_pack``
+(bit packer and staging writer with fv_nal_ep and fv_nal_ring), ``fv_vlc_pack_hdr`` (the same
+with fv_nal_hdr's parameter sets and slice headers), ``fv_nal_multicam`` and ``fv_nal_sensor``
+(the packer top, `Verification of the packer`_).
 
 Block diagram
 -------------
@@ -527,12 +526,10 @@ A slice is dropped when a row of it is discarded (aborted tag, overflowed row), 
 it or a ring write of it returned an error, or when ``sch_abort`` of its tag is set at the
 ring writer's report. A dropped slice is still completed through fv_nal_ring (the slice-end
 job closes it; mem drops the writes of the aborted tag), has no slice-table record and is
-reported with ABT = 1, so sch does not move CH_BS_WR_PTR. Limit: fv_nal_ring sets its
-internal offset W to the offset after the dropped slice's bytes, so the channel's next slice
-is written after them and, when published, its WPTR covers the dropped bytes; frame slices
-of the channel also wait for an empty ring that can no longer come (RD_PTR cannot pass
-WR_PTR). The fix is a discard input of fv_nal_ring (W returns to the slice's first offset) and
-is listed in doc/known-issues.rst.
+reported with ABT = 1, so sch does not move CH_BS_WR_PTR. fv_nal_ring's ``ring_drop`` input,
+high at the slice-end job of a dropped slice, returns the ring writer's internal offset W to
+the slice's first offset, so the channel's next slice is written where the dropped one
+started and its WPTR never covers the dropped bytes.
 
 Throughput and latency
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -560,25 +557,27 @@ and its 23-bit walk add, fv_nal_bpk's placement (6-bit subtract, 48-bit shift by
 Verification of the packer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Run in a private build folder (not part of the project): fv_nal with
-fv_nal_chk and the common-cell checkers bound, against rows of random content (body bytes rich
-in 0x00 and 0x03, skip runs, carriers, up to three I_PCM points, all-skipped rows) staged in a
-memory model with random read gaps, write back-pressure and 5 to 65-cycle write responses;
-I, P and B frames with row, group and frame slices, SPS and PPS at IDR and on request, three
-channels (two at sensor-node) with rings of 2 to 5 KB, so that slices wrap and channels wait
-for space. The expected bytes of every slice come from the reference model's SPS, PPS and
-slice NAL writer (header, emulation prevention, start codes) over DPI-C, with the slice data
-joined in the testbench from doc/formats.rst; a software reader checks each published slice
-byte for byte in the ring, its slice-table record and WPTR, and moves RD_PTR after a random
-delay; slot releases are checked to come in slot order. Multi-camera and sensor-node
-parameters, random initial state (``--x-assign unique --x-initial unique``,
-``+verilator+rand+reset+2``): 12 seeds pass in each configuration. With one channel's reader
-stopped until the others have finished (3 seeds per configuration), the other channels
-completed all their frames while that ring stayed full. With a frame aborted while one of its
-slices is open, the dropped slice is reported with ABT = 1 and the run then fails on the
-channel's next slice or hangs waiting for an empty ring (the abort limit above; 3 seeds per
-configuration, all failing); with the discard input proposed for fv_nal_ring the same runs
-pass (4 seeds per configuration).
+Unit tests ``fv_nal_multicam`` and ``fv_nal_sensor`` (dv/unit/nal, in ``make test``, written
+from this page, doc/formats.rst and doc/interfaces.rst), fv_nal with fv_nal_chk and the
+common-cell checkers bound, at the multi-camera and sensor-node parameters from random initial
+state: staging slots in a memory model with random row bodies (skip runs, carriers, I_PCM
+points, all-skipped rows) and random back-pressure; I, P and B frames with one-row, one-group
+and whole-frame slices, SPS and PPS at IDR and on request, cropping, slice tables shorter and
+longer than the slice count; three channels (two at sensor-node) whose rings wrap inside NAL
+units, frames drawn until emulation-prevention sequences straddle the ring end. The expected
+bytes come from the reference model's SPS, PPS and slice NAL writer over DPI-C with the slice
+data joined from doc/formats.rst; a software reader with random pauses checks every ring
+byte, WPTR at each slice end, the slice-done records, the slice table and the slot release
+order, while the first channel's reader is held so that its ring stays full as the others
+pack. Faults: one frame aborted mid-slice, one staging read and, per channel, one ring write
+answered with SLVERR (those frames then aborted). A run prints its counts (for
+``fv_nal_multicam``: 259 slices published, 15 ring wraps, 4 emulation-prevention sequences
+across the ring end). Not exercised: reset under traffic, a CH_CTRL.EN rise mid-stream, the
+RWF_OVF path and DECERR (SLVERR only).
+
+Before these tests, the designer's bench in a private build folder ran the same kind of
+traffic (12 seeds per configuration); its abort runs failed until ``ring_drop`` was added to
+fv_nal_ring, after which they passed.
 
 Bound checker ``dv/assert/ec/fv_nal_chk.sv`` (bound to every fv_nal by
 ``dv/assert/ec/fv_nal_bind.sv``): stream stability of the slice-done record, the STGR and BSW

@@ -20,8 +20,8 @@ Built but not yet instantiated in ``fv_venc``:
 
 - tq (transform, quantization, reconstruction datapath; unit tests ``fv_tq_blk4``, ``fv_tq_mb``);
 - ec (CAVLC coder, NAL header, emulation prevention and ring blocks; unit tests ``fv_vlc_res``,
-  ``fv_vlc``, ``fv_vlc_pack``, ``fv_vlc_pack_hdr``; the packer top ``fv_nal`` is built, with no
-  unit test yet);
+  ``fv_vlc``, ``fv_vlc_pack``, ``fv_vlc_pack_hdr``; the packer top ``fv_nal``: ``fv_nal_multicam``,
+  ``fv_nal_sensor``);
 - refc (sliding reference cache; unit tests ``fv_rfc_multicam``, ``fv_rfc_sensor``);
 - ime (coarse integer search; unit tests ``fv_ime_multicam``, ``fv_ime_sensor``,
   ``fv_ime_multicam_lat5``);
@@ -87,6 +87,8 @@ Their timing on their own is under missed targets.
   rows at slot size; frame slices wait for an empty ring).
 - ec: fv_nal_join starts a row's staging reads only after the previous row's last chunk, so each
   row adds one read latency; the 2,500-cycle slice-done latency is not measured.
+- ec: the packer unit tests do not exercise reset under traffic, a CH_CTRL.EN rise mid-stream,
+  the RWF_OVF path or DECERR responses (SLVERR only) (doc/ec.rst, verification of the packer).
 - ec: the packer waits for a row record for every assigned staging slot and a RUN_LAST record
   for every run, aborted runs included; a record that never comes stops that channel's packing.
 - ``fv_tq_blk4`` (the block-level tq pipeline) is used by fv_md_i4loop, which is not at the top

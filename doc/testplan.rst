@@ -251,9 +251,9 @@ The hardest units have testbenches of their own; expected values come from the r
        slot release, abort
      - full ring on one channel while others pack; emulation prevention across the ring end;
        aborted frame mid-slice; slot release order
-     - ``fv_nal``
+     - ``fv_nal_multicam``, ``fv_nal_sensor``
      - cmd
-     - planned
+     - registered
    * - Command processor against the specification: coding order and every MB header field,
        group-start events, row QP requests, table entries, descriptor fetch and checks, status
        areas, EDF and WRR, preemption and resumption, abort, bus-error abort, staging
