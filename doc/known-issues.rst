@@ -69,10 +69,12 @@ Their timing on their own is under missed targets.
 - Refinement: the interval per MB is 35 windows + 20 cycles (P 125, B 160) with the 7-cycle block
   read of doc/refc.rst, not the 2-cycle read that doc/algorithms-me.rst budgets; measured by
   ``fv_rfn_multicam`` and ``fv_rfn_sensor`` (P 125 with three windows, 90 with two, B 160, I 28).
-- md: the unit top ``fv_md``, the F and L control (job sequencing, B_8x8 quadrant decisions,
-  skip-test chroma requests), the MVP query sequencer and the output stage are not built; the
-  built modules (doc/md.rst, status) were checked against the model on a bench outside the
-  suite; no md unit test.
+- md: the unit top ``fv_md``, the F control ``fv_md_f`` (job sequencing, MVP job order,
+  skip-test chroma requests), the prediction store and F's FLB writer are not built;
+  ``fv_md_l`` (F-to-L FIFO, Intra4x4 loop, decision, ``fv_md_out``) and ``fv_md_mvp`` (with the
+  B_8x8 quadrant decisions) are built; these and the other built modules (doc/md.rst, status)
+  were checked against the model or an independent computation on benches outside the suite;
+  no md unit test.
 - md: F's worst case (B, both lists, direct with two MVs, 16x8 and B_8x8 bi-predicted) is about
   185 cycles with uncontended block reads (an estimate, doc/md.rst); block-port contention or
   chroma reads over about 130 cycles exceed the 200-cycle budget.

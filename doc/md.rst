@@ -112,8 +112,9 @@ Modules
        registers and the FLB half, the nine FMR entries, fme release, scoreboard wait, context
        query and response capture
    * - ``fv_md_mvp``
-     - 5 per query
+     - query 1 after the job; result 1 after the response (plain), B_8x8 6 per quadrant
      - F: MVP query sequencer (one query per delivered type, four for B_8x8, one for P_Skip)
+       with the B_8x8 quadrant decisions and J_B8x8; `MVP sequencer as built`_
    * - ``fv_md_rate``
      - 5
      - F: mvd of every coded partition and list, len_se and len_ue sums (mb_type by Table 7-13
@@ -160,9 +161,14 @@ Modules
      - 10
      - F: SATD of one inter candidate: four ``fv_md_satd4``, one 8x8 quadrant a cycle; SATD8
        of the quadrants and the sums of every partition type (16x16, 16x8, 8x16)
-   * - ``fv_md_f``, ``fv_md_l``
-     - fixed schedules
-     - F and L control: states, job sequencing, handoffs
+   * - ``fv_md_f``
+     - fixed schedule
+     - F control: states, job sequencing, handoffs (not written, `Status`_)
+   * - ``fv_md_l``
+     - pop to decision 189
+     - L: the F to L record FIFO (``fv_fifo_sync``, two entries), two decision slots,
+       ``fv_md_i4loop``, the comparison J_I4 < BJ, the final FV_MDR and FV_NWM records,
+       ``fv_md_out``; `L sub-stage as built`_
    * - ``fv_md_dec``
      - 2
      - F: the decision among skip, B_Direct_16x16, the two delivered types (ordered by
@@ -170,8 +176,9 @@ Modules
        candidate winning only when strictly lower: pairwise compares (stage 1), one-hot winner
        (stage 2); F uses it without Intra4x4 for its best
    * - ``fv_md_out``
-     - 1 per word
-     - L: md to tq writes (source, prediction), the FV_MDR header, the FV_NWM write-back
+     - 1 word a cycle; header 27 after an intra decision, 2 after any other
+     - L: md to tq writes (source, prediction), the FV_MDR header, the FV_NWM write-back,
+       the Intra4x4 prediction buffer I4B; `L sub-stage as built`_
 
 Build state of this page: see `Status`_.
 
@@ -295,9 +302,14 @@ Buffers
      - two-entry register FIFO of MD_FLR_W bits
      - `F to L handoff`_
    * - FLB (F to L pixels)
-     - ``fv_ram_1r1w`` 96 x 128, half = address bit 6
+     - ``fv_ram_1r1w`` 112 x 128, address {half, word}: half 0 at 0..47, half 1 at 64..111
+       (words 48..63 unused, so that the half is address bit 6 without an adder)
      - source (0..23), Intra16x16 prediction of the chosen mode m16 (24..39), chroma intra
        prediction of the chosen mode (40..47, FV_SRCW chroma rows)
+   * - I4B (Intra4x4 prediction)
+     - four ``fv_ram_1r1w`` 8 x 128 (one per 4x4 block column x), word {half, block row y}
+     - the chosen prediction of every Intra4x4 block, written by the block event; one read of
+       the four RAMs gives one luma row of the MB (`L sub-stage as built`_)
    * - L line registers
      - flip-flops
      - Intra4x4 neighbor samples (`L: Intra4x4 loop`_)
@@ -666,17 +678,141 @@ from the winner (intra: REF = FV_REFIDX_NONE, MV and MVD zero), I16M, I4C (Intra
 zero) and CIM (intra kinds only).
 
 md to tq writes (``fv_md_out``), into half ``wh`` while md's free count is at least 1: the 24
-source words (from FLB, during the loop), the chroma intra prediction (8 words, from FLB, words
-40..47 to 40..47) for intra kinds, and the luma prediction: Intra4x4 strips from the loop as
-they complete; if Intra16x16 wins, the 16 I16 prediction words from FLB (24..39), which replace
-the I4 strips already written. Inter and skip MBs write only the source. ``md_tq_hdr_valid``
-rises in the cycle after the last write; at the header transfer L toggles ``wh`` and
+source words (from FLB, while the loop runs), then, after the decision, the prediction of an
+intra winner: luma words 24..39 (the Intra16x16 prediction from FLB 24..39, or the Intra4x4
+prediction from I4B) and the chroma intra prediction (FLB 40..47 to 40..47). Inter and skip MBs
+write only the source. Only the winner's prediction is written, once; the Intra4x4 blocks go to
+I4B as the loop chooses them, so the loop never waits for a write half. ``md_tq_hdr_valid``
+rises in the cycle after the last write; at the header transfer md toggles ``wh`` and
 decrements the free count; each ``md_tq_rel`` pulse increments it a cycle later.
 
 ME-final write-back. ``md_nbr_wm`` carries MBH, MBK, REF[8] and MV[8] of the winner (skip and
 direct: the derived motion; intra: REF = FV_REFIDX_NONE, MV = 0) and I4M[16] (the chosen
 Intra4x4 modes, 2 for every other kind). It is offered with the decision, independently of the
 md to tq header; L takes the next MB's decision only when both have been transferred.
+
+MVP sequencer as built
+----------------------
+
+``fv_md_mvp`` takes one job at a time (``md_mvp_job_valid/ready``, ready in the idle state
+only) and returns a result event (``md_mvp_res_valid``, data held until the next job).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 52
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``md_mvp_job_b8``
+     - 1
+     - 1: a B_8x8 job (four queries with PT 8x8), 0: a plain job (one query with its PT)
+   * - ``md_mvp_job_mbh``, ``_pt``
+     - FV_MBH_W, FV_PT_W
+     - MB header (the query's MBH; QP for the rates) and the PT of a plain job
+   * - ``md_mvp_job_pd``
+     - 4 x FV_PD_W
+     - B_8x8: the search PD of each quadrant (L0, L1, Bi)
+   * - ``md_mvp_job_ref``, ``_mv``
+     - 8 x FV_REFIDX_W, 8 x FV_MV2_W
+     - REF and MV of element 2q + l (the candidate's motion; for B_8x8 the search motion, REF 0
+       for a used list, FV_REFIDX_NONE and MV 0 otherwise)
+   * - ``md_mvp_job_duse``, ``_dref``, ``_dmv``
+     - 1, 2 x FV_REFIDX_W, 8 x FV_MV2_W
+     - B_8x8: direct usable, direct refIdx per list, direct MV of element 2q + l
+   * - ``md_mvp_job_satd_s``, ``_satd_d``
+     - 4 x FV_COST_W each
+     - B_8x8: SATD8 of quadrant q of the search and of the direct prediction
+   * - ``md_mvp_res_mvp``
+     - 8 x FV_MV2_W
+     - MVP of element 2k + l: the response (plain), or per quadrant q the response of query q
+   * - ``md_mvp_res_pd``, ``_ref``, ``_mv``, ``_mvd``
+     - 4 x 2, 8 x 2, 8 x 28, 8 x 30
+     - B_8x8: the chosen PD (FV_PD_DIRECT for direct), REF, MV and mvd per quadrant (mvd zero
+       for direct and unused lists); a plain job returns its own PD, REF and MV and mvd zero
+       (``fv_md_rate`` forms its mvds)
+   * - ``md_mvp_res_cost``
+     - FV_COST_W
+     - B_8x8: J_B8x8 = the saturating sum of the four chosen Jq, plus LR(QP, len_ue(22));
+       zero for a plain job
+
+Schedule. The query is valid in the cycle after the job transfer and held until ready;
+``md_nbr_mr_ready`` is high while the sequencer waits for the response. A plain job's result
+event follows the response by one cycle. For a B_8x8 quadrant, from the response: the mvds of
+the used lists (15-bit differences of the sign-extended components), len_se of the four
+components, the bits len_ue(sub_mb_type) = 3 plus the len_se of the used lists, LR(QP, bits)
+(``fv_md_lr``), Jq(search) and Jq(direct) = SATD8 + LR(QP, 1) (saturating), then the choice
+(direct when usable and Jq(direct) <= Jq(search)), which updates quadrant q's REF, MV, PD and
+mvd before the next query is offered: one register stage each, 6 cycles from a response to the
+next query. LR(QP, 1) and LR(QP, 9) are formed at the job transfer by two more ``fv_md_lr``.
+
+L sub-stage as built
+--------------------
+
+``fv_md_l`` and ``fv_md_out`` realize `L: Intra4x4 loop`_ and `L: decision and outputs`_ with
+the internal interfaces below (every signal in the core clock domain).
+
+F to L record (``md_l_push_valid/ready`` and the fields, packed into a two-entry
+``fv_fifo_sync`` of MD_FLR_W = 1 + 1 + FV_MDR_W + FV_COST_W + 2 x 16 + 128 + 32 + 8 + 128 bits;
+ready depends on the FIFO state only):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``md_l_push_half``
+     - 1
+     - FLB half of the MB (F alternates; it writes a half again only after ``md_l_flb_rel``)
+   * - ``md_l_push_skip``
+     - 1
+     - SKIP: L runs no loop
+   * - ``md_l_push_best``
+     - FV_MDR_W
+     - F's best as an FV_MDR record (MBH, MBK, PT, PD, SPT, REF, MV, MVD as `F to L handoff`_
+       lists them; I16M and CIM the chosen Intra16x16 and chroma modes; I4C zero)
+   * - ``md_l_push_bj``
+     - FV_COST_W
+     - BJ
+   * - ``md_l_push_i4a``, ``_i4b``, ``_top``, ``_trt``, ``_tly``, ``_lft``
+     - 16, 16, 128, 32, 8, 128
+     - the context fields of the loop start
+
+Slots. L holds two decision slots (MB header record, BJ, SKIP, FLB half; the loop result J_I4 <
+BJ, I4C, I4M). The head of the FIFO is popped into slot ``sp`` when that slot is empty, its I4B
+half (the slot number) has been released by ``fv_md_out``, and either SKIP is set or the loop
+accepts a start in the same cycle. Source copies are handed to ``fv_md_out`` in slot order,
+decisions in slot order once the copy was handed over and the slot's loop is done. The loop's
+block and done events belong to the oldest slot with its loop pending: the done event of an MB
+(loop cycle 188) precedes the first block event of the next (its cycle 13, at least 194 cycles
+after the first MB's start), and its last block event (187) follows the next start (181). The
+source-row reads of the loop belong to the MB started last (a half register loaded at the
+start), since every read of an MB precedes the issue of its block 15 (cycle 180).
+
+Decision record. Intra4x4 wins when SKIP = 0 and J_I4 < BJ. The FV_MDR header is F's best with
+these replacements: Intra4x4: MBK = FV_MBK_I4, I4C from the loop; an intra winner: PT = 16x16,
+PD, SPT, MV and MVD zero, REF = FV_REFIDX_NONE; I4C zero unless Intra4x4; I16M zero unless
+Intra16x16; CIM zero unless intra. FV_NWM takes MBH, MBK, REF and MV of that header and I4M from
+the loop (Intra4x4) or 2 for every element.
+
+``fv_md_out``. A source job (``md_out_src_valid/ready``, FLB half) is taken when the stage is
+idle (the previous header transferred) and owns a write half; it copies FLB words 0..23 to md
+to tq words 0..23. A decision (``md_out_dec_valid/ready``: prediction kind NONE, I16 or I4,
+I4B half, FV_MDR, FV_NWM) is taken after the copy's last read and once the previous FV_NWM was
+transferred; I16 copies FLB 24..47, I4 the 16 I4B rows to 24..39 and FLB 40..47, NONE nothing.
+An FLB read is issued only in a cycle in which the loop does not read FLB
+(``md_out_flb_busy``); the loop's reads have priority on the shared port. A write is presented
+two cycles after its read (RAM, then the write register). ``md_out_flb_rel`` pulses after the
+MB's last FLB read (at the decision for NONE), ``md_out_i4b_rel`` after the last I4B read (at
+the decision for NONE and I16); L frees the FLB half for F and the I4B half for the next MB of
+that slot with them.
+
+I4B. The block event carries luma4x4BlkIdx and the 16 chosen prediction samples; the block
+(x, y) is written whole into the RAM of column x at word {half, y}. Luma row 4 y + j of the MB is
+read from the four RAMs at word {half, y} and assembled from row j of each (32 bits each), so
+every row is one read without a write mask or a strip register.
 
 Cycle budget
 ------------
@@ -696,24 +832,29 @@ L per MB (loop cycles from the pop of the F to L record; no downstream stall):
    * - 1 .. 188
      - intra-capable
      - loop; J_I4 at 188
-   * - 189, 190
+   * - 189
      - all
-     - decision; FV_NWM offered at 191
-   * - 191 .. 206
-     - I16 winner
-     - 16 prediction words; header at 207
+     - decision to ``fv_md_out`` (J_I4 < BJ registered with the done event at 188); FV_NWM
+       offered at 190
+   * - 190 .. 215
+     - intra winner
+     - 24 prediction words (reads 190 .. 213, writes two cycles after each read); header at
+       216
    * - 191
      - other winners
-     - header (the source and the chroma and I4 words were written during the loop)
+     - header (the source words were written during the loop)
 
 The next MB's loop starts at cycle 181 of the current one, so L accepts one MB every 181 cycles
-and stays within the 200-cycle budget of doc/architecture.rst; the tail of an MB (to cycle 207
-for an Intra16x16 winner) overlaps the next MB's loop. The next MB's md to tq words wait for the
+and stays within the 200-cycle budget of doc/architecture.rst; the tail of an MB (to cycle 216
+for an intra winner) overlaps the next MB's loop. The next MB's source copy waits for the
 current MB's header transfer, because the stage handoff lets md write only its current write
-half (``wh`` toggles at the header transfer, doc/interfaces.rst): its source and chroma copy
-(32 words) then runs in the free cycles of the write port, and its first Intra4x4 strip is
-ready at loop cycle 70, after the copy. A skip MB (SKIP = 1) takes the 24-word source copy and
-the header in L, about 27 cycles.
+half (``wh`` toggles at the header transfer, doc/interfaces.rst); it then takes 24 read cycles
+of the FLB port not used by the loop, long before that MB's decision at its cycle 189. A skip MB
+(SKIP = 1) takes the 24-word source copy and the header in L, 27 cycles without contention.
+On the L bench (`Status`_) 200 MBs of a mix of I, P and B MBs (about one skip MB in eight of
+the P and B MBs; tq's header ready 20 to 100 percent of cycles, releases 0 to 200 cycles after
+the header) took 165 to 172 cycles per MB, a figure that includes the bench's randomly paced F
+model.
 
 F per MB, worst case (B MB, both lists, delivered types 16x8 and B_8x8 with bi-prediction,
 direct with two MVs per list, no region reuse, multi-camera, block reads granted at once,
@@ -776,11 +917,30 @@ range; a start only in the idle state; a block issued only in the cycles of the 
 in its order; every ``fv_tq_blk4`` input followed by a reconstruction exactly 12 cycles later
 and every compare output 7 cycles after an issue; the chosen mode allowed (its mask bit set);
 the block events of an MB in the issue order; ``md_i4_done_valid`` exactly once per MB, one
-cycle after the event of block 15. To be added with fv_md: the stream rules
-on every stream of the unit, per-half ownership of the fme to md and md to tq handoffs, one
-context query per MB in coding order after the scoreboard wait, FIN = 1 on every context
-response, block reads only while the MB's lease is held (between its grant and its release),
-one response per read.
+cycle after the event of block 15.
+
+dv/assert/md/fv_md_out_chk.sv, bound to ``fv_md_out``: known control values; the state in
+range; valid and payload held until the transfer on ``md_out_src``, ``md_out_dec``,
+``md_tq_hdr`` and ``md_nbr_wm``; the prediction-kind encoding; the md to tq ownership of
+doc/interfaces.rst (an independent count of owned halves equal to the free count, at most 2; a
+``md_tq_rel`` only for a half tq owns; writes only to ``wh``, while a half is owned, not while
+the header is offered, below word 48; ``wh`` toggled by each header transfer); no FLB read in a
+cycle the loop reads; FLB releases never in consecutive cycles.
+
+dv/assert/md/fv_md_mvp_chk.sv, bound to ``fv_md_mvp``: known control values; state and step in
+range; the job and query streams held until the transfer; one query outstanding at a time; a
+response only to an outstanding query; each result after the last response of its job, with one
+query for a plain job and four for a B_8x8 job.
+
+dv/assert/md/fv_md_l_chk.sv, bound to ``fv_md_l``: known control values; the push stream held
+until ready; a pop only into an empty slot with a released I4B half; a loop start only with the
+pop of a non-skip MB; loop events only while a slot has its loop pending; slot flags only on a
+slot that holds an MB; a decision only of the oldest slot, after its copy and its loop.
+
+To be added with ``fv_md``: the stream rules on every stream of the unit, per-half ownership of
+the fme to md handoff, one context query per MB in coding order after the scoreboard wait, FIN =
+1 on every context response, block reads only while the MB's lease is held (between its grant
+and its release), one response per read.
 
 Status
 ------
@@ -791,8 +951,9 @@ configurations) and elaborated by Yosys (``read_slang`` and the project's elabor
 each as a top of its own: ``fv_md_lr``, ``fv_md_satd4``, ``fv_md_i4pred``, ``fv_md_i4cmp``,
 ``fv_md_i4loop`` (the Intra4x4 loop with ``fv_tq_blk4``), ``fv_md_plane``, ``fv_md_i16p``,
 ``fv_md_cip``, ``fv_md_intra``, ``fv_md_skip``, ``fv_md_fin``, ``fv_md_interp``, ``fv_md_cmc``,
-``fv_md_rate``, ``fv_md_reach``, ``fv_md_dec``, ``fv_md_satd`` and ``fv_md_breg``. The checker
-fv_md_chk covers ``fv_md_i4loop`` only.
+``fv_md_rate``, ``fv_md_reach``, ``fv_md_dec``, ``fv_md_satd``, ``fv_md_breg``, ``fv_md_out``,
+``fv_md_l`` and ``fv_md_mvp`` (the last three in both shipped configurations, Yosys also in
+both). The checkers cover ``fv_md_i4loop``, ``fv_md_out``, ``fv_md_l`` and ``fv_md_mvp``.
 
 Checked by cycle-level simulations outside the project's test list (Verilator, random initial
 state): ``fv_md_i4loop``, ``fv_md_intra``, ``fv_md_skip``, ``fv_md_interp``, ``fv_md_cmc``,
@@ -800,15 +961,54 @@ state): ``fv_md_i4loop``, ``fv_md_intra``, ``fv_md_skip``, ``fv_md_interp``, ``f
 random latency and back-pressure, multi-camera parameters) against the reference model's
 functions; ``fv_md_rate``, ``fv_md_reach`` and ``fv_md_dec`` against the rules of this page, of
 doc/algorithms-me.rst and of doc/algorithms-coding.rst; ``fv_md_fin`` against its interface
-rules. The project has no md unit test yet.
+rules.
 
-Not written: ``fv_md`` (the unit top), ``fv_md_f`` and ``fv_md_l`` (control, including the job
-sequencing, the B_8x8 quadrant decisions and the skip-test chroma reads), ``fv_md_mvp`` (query
-sequencer), ``fv_md_out``, the F to L record FIFO, the prediction store and the FLB and md to tq
-writers. The unit is therefore not at the top level.
+``fv_md_out``, ``fv_md_l`` (which holds the F to L FIFO, ``fv_md_i4loop`` and ``fv_md_out``)
+and ``fv_md_mvp`` were checked by cycle-level simulations outside the project's test list
+(Verilator with ``--assert`` and the bound checkers of dv/assert/md and of the common cells,
+random initial state, multi-camera parameters unless stated):
+
+- ``fv_md_out``: 300 MBs per run, five seeds, the loop's FLB reads taking 0 to 80 percent of
+  cycles, tq and nbr ready 20 to 100 percent; every md to tq half compared word for word (and
+  the set of words written) at its header transfer, every FV_MDR and FV_NWM record and the
+  release counts. Decision to header valid: 2 cycles for NONE, 27 for I16 and I4 without
+  contention.
+- ``fv_md_l``: 200 MBs per run, four seeds, and three seeds with sensor-node parameters; random
+  I, P and B MBs with F's best random (skip, inter, Intra16x16) and BJ below, equal to and above
+  the reference model's J_I4 (the model's Intra4x4 loop gives the expected J_I4, modes, coded
+  modes and predictions); every header, write-back and md to tq half compared with the decision
+  rule of this page. The runs took 165 to 172 cycles per MB from the first push to the last
+  header; they include the bench's own F model, which pushes at random, so the figure bounds L's
+  throughput from above rather than measuring it.
+- ``fv_md_mvp``: 400 jobs per run, four seeds, about half B_8x8, with an nbr model whose query
+  ready is high 20 to 100 percent of cycles and whose responses come 1 to 5 cycles after the
+  query; every query's MBH, PT, REF and MV (chosen motion of the earlier quadrants, search
+  motion of the others) and every result (PD, REF, MV, MVP, mvd, J_B8x8) compared with an
+  independent computation of doc/algorithms-coding.rst (B candidates) using the reference
+  model's LR. B_8x8 jobs took 41 to 54 cycles on average from the first query to the result.
+- One-line faults, three per module, were each caught: FLB read while the loop reads, the free
+  count at reset, the header one cycle early (``fv_md_out``); ``<=`` for ``<`` in J_I4 < BJ,
+  the I4M default, the FLB half of the loop's reads (``fv_md_l``); ties to search, the
+  sub_mb_type length, the direct REF not applied to the next query (``fv_md_mvp``).
+
+The project has no md unit test yet.
+
+Not written: ``fv_md`` (the unit top), ``fv_md_f`` (F control: the job sequencing, the order of
+the MVP jobs and the SATD8 values that ``fv_md_mvp`` takes, the skip-test chroma reads), the
+prediction store, F's FLB writer (the copy of ``fv_md_fin`` and the intra prediction words of
+``fv_md_intra`` on one write port) and the FLB RAM itself, which belongs to ``fv_md`` (read port
+to ``fv_md_l``, write port from F). ``fv_md_mvp`` is written and checked but not yet driven by F
+control. The unit is therefore not at the top level.
 
 Decisions and open points
 -------------------------
+
+- The Intra4x4 prediction is written to md to tq after the decision, from I4B, instead of strip
+  by strip during the loop: the loop then never depends on md owning a write half (a stalled tq
+  cannot make the fixed-schedule loop lose a strip), only the winner's prediction is written,
+  and the header of an intra winner comes 27 cycles after the decision (cycle 216).
+- The FLB is addressed {half, word} with half 1 at 64..111 (112 words) rather than 96 words with
+  an offset add on every port.
 
 - Two sub-stages (F and L): the Intra4x4 loop's 188 cycles and the inter prediction work both
   start from the context response, so one 200-cycle slot cannot hold both in series; in two

@@ -229,7 +229,7 @@ The hardest units have testbenches of their own; expected values come from the r
    * - Mode decision against the model: Intra4x4 loop (issue table, forwarding, predicted
        modes, J_I4), Intra16x16 and chroma decisions, skip test, luma and chroma MC of
        candidates, MC reachability, mvd and rate, decision order, fme and nbr handoffs, cycles
-       per MB
+       per MB, L slots and md-to-tq ownership under tq back-pressure, B_8x8 MVP sequence
      - all 9 Intra4x4 modes and availability combinations, all 16 luma and 64 chroma
        fractions, cost ties, skip pass and fail, B_8x8 direct or searched per quadrant,
        back-pressure on every port

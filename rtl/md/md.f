@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/common/fv_ram_1r1w.v
+rtl/common/fv_fifo_sync.v
 rtl/ime/fv_ime_lambda.v
 rtl/tq/fv_tq_qp_tab.v
 rtl/tq/fv_tq_fwd4.v
@@ -26,3 +27,6 @@ rtl/md/fv_md_reach.v
 rtl/md/fv_md_dec.v
 rtl/md/fv_md_satd.v
 rtl/md/fv_md_breg.v
+rtl/md/fv_md_out.v
+rtl/md/fv_md_l.v
+rtl/md/fv_md_mvp.v

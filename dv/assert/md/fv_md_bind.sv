@@ -1,4 +1,5 @@
-// fv_md_bind: binds the mode-decision checker to every fv_md_i4loop instance.
+// fv_md_bind: binds the mode-decision checkers to every fv_md_i4loop, fv_md_out, fv_md_l and
+// fv_md_mvp instance.
 bind fv_md_i4loop fv_md_chk #(
   .START_W(6 + 2 + 4 + 16 * 8 + 4 * 8 + 8 + 16 * 8 + 4 * 4 + 4 * 4)
 ) u_fv_md_chk (
@@ -29,4 +30,95 @@ bind fv_md_i4loop fv_md_chk #(
   .md_i4_tq_in_valid(md_i4_cv),
   .md_i4_tq_rec_valid(md_i4_rec_valid),
   .md_i4_done_valid(md_i4_done_valid)
+);
+
+bind fv_md_out fv_md_out_chk #(
+  .MDR_W(FV_MDR_W),
+  .NWM_W(FV_NWM_W)
+) u_fv_md_out_chk (
+  .clk             (clk),
+  .rst_n           (rst_n),
+  .md_out_src_valid(md_out_src_valid),
+  .md_out_src_ready(md_out_src_ready),
+  .md_out_src_half (md_out_src_half),
+  .md_out_dec_valid(md_out_dec_valid),
+  .md_out_dec_ready(md_out_dec_ready),
+  .md_out_dec_pred (md_out_dec_pred),
+  .md_out_dec_mdr  (md_out_dec_mdr),
+  .md_out_dec_nwm  (md_out_dec_nwm),
+  .md_out_flb_rd_en(md_out_flb_rd_en),
+  .md_out_flb_busy (md_out_flb_busy),
+  .md_out_flb_rel  (md_out_flb_rel),
+  .md_out_i4b_rel  (md_out_i4b_rel),
+  .md_tq_wr_en     (md_tq_wr_en),
+  .md_tq_wr_half   (md_tq_wr_half),
+  .md_tq_wr_addr   (md_tq_wr_addr),
+  .md_tq_hdr_valid (md_tq_hdr_valid),
+  .md_tq_hdr_ready (md_tq_hdr_ready),
+  .md_tq_hdr_data  (md_tq_hdr_data),
+  .md_tq_rel       (md_tq_rel),
+  .md_nbr_wm_valid (md_nbr_wm_valid),
+  .md_nbr_wm_ready (md_nbr_wm_ready),
+  .md_nbr_wm_data  (md_nbr_wm_data),
+  .md_out_st       (md_out_st_q),
+  .md_out_free     (md_out_free_q),
+  .md_out_wh       (md_out_wh_q),
+  .md_out_rel_d    (md_out_rel_q)
+);
+
+bind fv_md_l fv_md_l_chk #(
+  .PUSH_W(MD_FLR_W)
+) u_fv_md_l_chk (
+  .clk              (clk),
+  .rst_n            (rst_n),
+  .md_l_push_valid  (md_l_push_valid),
+  .md_l_push_ready  (md_l_push_ready),
+  .md_l_push_data   (md_l_push_rec),
+  .md_l_pop         (md_l_pop),
+  .md_l_q_skip      (md_l_q_skip),
+  .md_l_sv          (md_l_sv_q),
+  .md_l_sc          (md_l_sc_q),
+  .md_l_lp          (md_l_lp_q),
+  .md_l_ib          (md_l_ib_q),
+  .md_l_sp          (md_l_sp_q),
+  .md_l_dp          (md_l_dp_q),
+  .md_i4_start_valid(md_i4_start_valid),
+  .md_i4_start_ready(md_i4_start_ready),
+  .md_i4_blk_valid  (md_i4_blk_valid),
+  .md_i4_done_valid (md_i4_done_valid),
+  .md_out_dec_valid (md_out_dec_valid),
+  .md_out_src_valid (md_out_src_valid)
+);
+
+bind fv_md_mvp fv_md_mvp_chk #(
+  .JOB_W(1 + FV_MBH_W + FV_PT_W + 4 * FV_PD_W + 8 * FV_REFIDX_W + 8 * FV_MV2_W + 1 +
+         2 * FV_REFIDX_W + 8 * FV_MV2_W + 8 * FV_COST_W),
+  .NMQ_W(FV_NMQ_W)
+) u_fv_md_mvp_chk (
+  .clk(clk),
+  .rst_n(rst_n),
+  .md_mvp_job_valid(md_mvp_job_valid),
+  .md_mvp_job_ready(md_mvp_job_ready),
+  .md_mvp_job_data({
+    md_mvp_job_b8,
+    md_mvp_job_mbh,
+    md_mvp_job_pt,
+    md_mvp_job_pd,
+    md_mvp_job_ref,
+    md_mvp_job_mv,
+    md_mvp_job_duse,
+    md_mvp_job_dref,
+    md_mvp_job_dmv,
+    md_mvp_job_satd_s,
+    md_mvp_job_satd_d
+  }),
+  .md_mvp_job_b8(md_mvp_job_b8),
+  .md_nbr_mq_valid(md_nbr_mq_valid),
+  .md_nbr_mq_ready(md_nbr_mq_ready),
+  .md_nbr_mq_data(md_nbr_mq_data),
+  .md_nbr_mr_valid(md_nbr_mr_valid),
+  .md_nbr_mr_ready(md_nbr_mr_ready),
+  .md_mvp_res_valid(md_mvp_res_valid),
+  .md_mvp_st(md_mvp_st_q),
+  .md_mvp_t(md_mvp_t_q)
 );
