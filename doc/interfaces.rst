@@ -562,7 +562,9 @@ Neighbor context interface (nbr)
 nbr holds, per channel in flight, the data of the row above (top-row SRAMs) and of the left
 MB of each group row; doc/nbr.rst decides the storage. All responses are computed from the
 stored data at the time the query is served; the scoreboard wait makes that data final.
-Queries of one interface are served in order.
+Queries of one interface are served in order. md sends exactly one context query per MB, in
+coding order; for a B frame it consumes the MB's colocated record. nbr accepts an MB's
+coding-final write-back only after md's ME-final write-back of the same MB.
 
 .. list-table::
    :header-rows: 1
@@ -580,7 +582,7 @@ Queries of one interface are served in order.
      - 1, 1, FV_NPR_W
      - nbr -> ime
      - PMV[l] per list (ref_idx 0, 16x16 median prediction as the standard's clause
-       8.4.1.3 from ME-final data); FIN
+       8.4.1.3 from ME-final data); FIN; PMV[1] is 0 unless the frame is B
    * - ``md_nbr_cq_valid/ready/data``
      - 1, 1, FV_MBH_W
      - md -> nbr
@@ -593,7 +595,8 @@ Queries of one interface are served in order.
        final per-quadrant MVs, zero where colZeroFlag applies); I4A, I4B (neighbor
        Intra4x4 modes, 2 where the neighbor is available but not Intra4x4); pixel edges TOP,
        TRT, TLY, LFT, TCB, TCR, LCB, LCR, TLCB, TLCR (unfiltered reconstruction of B, C, D,
-       A); fields of unavailable neighbors (FV_MBH_AVL) are zero
+       A); fields of unavailable neighbors (FV_MBH_AVL) are zero; SKMV is 0 unless the frame
+       is P; DREF is FV_REFIDX_NONE and DMV 0 unless it is B
    * - ``md_nbr_mq_valid/ready/data``
      - 1, 1, FV_NMQ_W
      - md -> nbr
@@ -602,7 +605,9 @@ Queries of one interface are served in order.
      - 1, 1, FV_NMR_W
      - nbr -> md
      - MVP[2k + l] for partition k and list l (clause 8.4.1.3 with the directional rules
-       for 16x8 and 8x16), using the current MB's own earlier partitions from the query
+       for 16x8 and 8x16), using the current MB's own earlier partitions from the query;
+       MVP[2k + l] is 0 when REF of the partition's first quadrant for list l is
+       FV_REFIDX_NONE
    * - ``md_nbr_wm_valid/ready/data``
      - 1, 1, FV_NWM_W
      - md -> nbr
@@ -982,8 +987,8 @@ Abort, status and frame done
    * - ``nbr_sch_done_valid``, ``_tag``
      - 1, FV_TAG_W
      - nbr -> sch
-     - event: all colocated writes of the run have their responses (sent at the
-       run's last MB for B frames)
+     - event: all colocated writes of the run have their responses (for B frames, sent after
+       the coding-final write-back of the run's last MB)
    * - ``nal_sch_sdn_*`` with RLAST = 1
      - see above
      - nal -> sch

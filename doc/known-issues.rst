@@ -83,7 +83,10 @@ Their timing on their own is under missed targets.
   the suite (doc/mc.rst).
 - mc: the md-to-mc chroma read port ``md_mc_crd`` and mc's observation of md's header stream are
   specified in doc/mc.rst (and doc/md.rst), not yet in doc/interfaces.rst.
-- nbr (neighbor context and motion-vector prediction): not built yet.
+- nbr (neighbor context and motion-vector prediction): built (doc/nbr.rst), not yet at the top
+  level; checked against the model's motion-vector code on a bench outside the suite; its unit
+  test is not in the suite yet. Not exercised by that bench: two write-backs back to back and
+  heavy back-pressure on the colocated memory ports; not synthesized yet.
 - ec: the packer does not suspend slices (no PK_* save and restore); it reserves ring space per
   slice, so a channel waits for space before its ring is full (group slices reserve three more
   rows at slot size; frame slices wait for an empty ring).

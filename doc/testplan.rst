@@ -226,6 +226,16 @@ The hardest units have testbenches of their own; expected values come from the r
      - ``fv_rfn_multicam``, ``fv_rfn_sensor``
      - cmd
      - registered
+   * - Neighbor context against the model: 16x16 predictor (ME-final), P_Skip, spatial direct
+       with colocated records, MVP of every partition type with the directional rules, Intra4x4
+       modes, pixel edges, total_coeff, I_PCM override, scoreboard publication and FIN,
+       colocated reads and writes, motion reports, done events, both coding orders, cycles per MB
+     - A, B, C, D each unavailable at frame and slice edges; C replaced by D; frames one MB wide;
+       tag reuse across runs; FIN = 0 retries; back-to-back write-backs of one column;
+       back-pressure on every response and memory port; random initial state
+     - ``fv_nbr_multicam``, ``fv_nbr_sensor``
+     - cmd
+     - planned
    * - Mode decision against the model: Intra4x4 loop (issue table, forwarding, predicted
        modes, J_I4), Intra16x16 and chroma decisions, skip test, luma and chroma MC of
        candidates, MC reachability, mvd and rate, decision order, fme and nbr handoffs, cycles
