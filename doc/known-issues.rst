@@ -26,7 +26,7 @@ Built but not yet instantiated in ``fv_venc``:
 - ime (coarse integer search; unit tests ``fv_ime_multicam``, ``fv_ime_sensor``,
   ``fv_ime_multicam_lat5``);
 - dbf (deblocking filter; unit tests ``fv_dbf``, ``fv_dbf_sensor``);
-- mc (motion compensation, stage 6a of tq; no unit test yet);
+- mc (motion compensation, stage 6a of tq; unit tests ``fv_mc_multicam``, ``fv_mc_sensor``);
 - rfn (refinement half of fme; unit tests ``fv_rfn_multicam``, ``fv_rfn_sensor``).
 
 Their timing on their own is under missed targets.
@@ -78,9 +78,10 @@ Their timing on their own is under missed targets.
 - md: F's worst case (B, both lists, direct with two MVs, 16x8 and B_8x8 bi-predicted) is about
   185 cycles with uncontended block reads (an estimate, doc/md.rst); block-port contention or
   chroma reads over about 130 cycles exceed the 200-cycle budget.
-- mc: sensor-node MBs with Bi in every quadrant take 192 cycles per MB with 100-cycle chroma
-  reads (8 cycles of margin under the 200-cycle stage budget), a figure from a bench outside
-  the suite (doc/mc.rst).
+- mc: sensor-node MBs with Bi in every quadrant take 193.8 cycles per MB with 100-cycle chroma
+  reads (``fv_mc_sensor``; 6 cycles of margin under the 200-cycle stage budget).
+- mc: the unit tests do not exercise FV_MRSP_DROP responses (aborted frames) or belt read
+  latency beyond 8 cycles.
 - mc: the md-to-mc chroma read port ``md_mc_crd`` and mc's observation of md's header stream are
   specified in doc/mc.rst (and doc/md.rst), not yet in doc/interfaces.rst.
 - nbr (neighbor context and motion-vector prediction): built (doc/nbr.rst), not yet at the top

@@ -425,8 +425,16 @@ with a random initial state, every prediction byte equal). ORFS synthesis of fv_
 (multi-camera configuration, ``make synth SYNTH_TOP=fv_mc SYNTH_F=rtl/tq/mc.f
 SYNTH_SDC=syn/fv_unit.sdc``), timed by OpenSTA at the slow corner before placement: worst setup
 slack +423.3 ps at the 2 ns clock, on the write address of the luma response buffer (an
-unbuffered 225 fF net from its register to the RAM macros). Not run: the unit testbench, the
-layout flow, coverage.
+unbuffered 225 fF net from its register to the RAM macros). The unit tests ``fv_mc_multicam``
+and ``fv_mc_sensor`` (dv/unit/mc, in ``make test``), written from this page, doc/tq.rst and
+doc/interfaces.rst: md header streams of every MB kind, partition type and direction mix with
+intra and I-frame MBs interleaved, belt and CFETCH responders (SLVERR and DECERR bursts used as
+returned), md chroma reads, a tq consumer with delayed releases, reset under traffic; every
+prediction word against the model's ``mc_partition``, lease releases, read rules, all 16 luma
+and 64 chroma fractions and all four picture edges covered. With tq at 106 cycles, CFETCH
+latency 100 and belt latency 7 they measure 130.9 and 160.6 cycles per MB multi-camera, 142.1
+and 193.8 sensor-node (P 16x16, B Bi with four MVs). Not exercised: FV_MRSP_DROP responses and
+belt latency beyond 8. Not run: the layout flow, coverage.
 
 Decisions and open points
 -------------------------

@@ -255,7 +255,7 @@ The hardest units have testbenches of their own; expected values come from the r
        every port, cycles per MB
      - ``fv_mc_multicam``, ``fv_mc_sensor``
      - cmd
-     - planned
+     - registered
    * - NAL packer: row queues, slice order, admission against ring space, row join (skip runs,
        carrier mb_qp_delta, I_PCM alignment), SPS, PPS and slice header, slice table, slice done,
        slot release, abort
