@@ -678,6 +678,36 @@ mb_qp_delta insertion point (QPD_POS) for the MB with that bit.
 Inside tq, stage 6a (mc) issues the chroma reference reads (client CFETCH) for the MVs of the
 header as soon as the header arrives; doc/tq.rst fixes the internal handoff to 6b.
 
+Chroma reads for mode decision (md to mc)
+-----------------------------------------
+
+md has no memory client; its skip test reads the exact chroma reference of the P_Skip and
+direct candidates through mc's chroma fetch (client CFETCH). doc/mc.rst (Chroma reads for mode
+decision) gives the service and its timing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 10 40
+
+   * - Signal
+     - Width
+     - Dir
+     - Meaning
+   * - ``md_mc_crd_valid/ready/data``
+     - 1, 1, 1 + FV_TAG_W + 2 (FV_PIX_X_W - 1)
+     - md -> mc, mc -> md, md -> mc
+     - request: LIST at bit 0, TAG, then CX and CY (signed, FV_PIX_X_W - 1 bits each): the
+       top-left integer chroma sample of a 9 x 9 area
+   * - ``md_mc_crd_rvalid``, ``md_mc_crd_rdata``
+     - 1, 144
+     - mc -> md
+     - nine beats per request, in request order, without back-pressure: beat r holds Cb
+       samples 0..8 of area row r at [71:0] (sample i at [8 i +: 8]) and Cr at [143:72]
+
+Samples are clamped to the coded picture as for mc's own chroma. ``md_mc_crd_ready`` does not
+depend on ``md_mc_crd_valid``. mc observes md's header stream ``md_tq_hdr_*`` (it does not
+change it) to start its own luma and chroma fetch one tq period early (doc/mc.rst).
+
 Reconstruction to CAVLC (tq to vlc)
 -----------------------------------
 

@@ -82,8 +82,6 @@ Their timing on their own is under missed targets.
   reads (``fv_mc_sensor``; 6 cycles of margin under the 200-cycle stage budget).
 - mc: the unit tests do not exercise FV_MRSP_DROP responses (aborted frames) or belt read
   latency beyond 8 cycles.
-- mc: the md-to-mc chroma read port ``md_mc_crd`` and mc's observation of md's header stream are
-  specified in doc/mc.rst (and doc/md.rst), not yet in doc/interfaces.rst.
 - nbr (neighbor context and motion-vector prediction): built (doc/nbr.rst), not yet at the top
   level; checked against the model's motion-vector code on a bench outside the suite; its unit
   test is not in the suite yet. Not exercised by that bench: two write-backs back to back and

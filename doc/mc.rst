@@ -317,7 +317,8 @@ Chroma reads for mode decision
 
 doc/md.rst (Chroma reference for the skip test) reads the exact chroma reference of the P_Skip
 and direct candidates through ``md_mc_crd``; mc serves it with ``fv_mc_crd`` through the CFETCH
-client, since md has no memory client. The port (proposed for doc/interfaces.rst):
+client, since md has no memory client. The port (doc/interfaces.rst, Chroma reads for mode
+decision):
 
 .. list-table::
    :header-rows: 1
