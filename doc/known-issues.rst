@@ -83,9 +83,9 @@ Their timing on their own is under missed targets.
 - mc: the unit tests do not exercise FV_MRSP_DROP responses (aborted frames) or belt read
   latency beyond 8 cycles.
 - nbr (neighbor context and motion-vector prediction): built (doc/nbr.rst), not yet at the top
-  level; checked against the model's motion-vector code on a bench outside the suite; its unit
-  test is not in the suite yet. Not exercised by that bench: two write-backs back to back and
-  heavy back-pressure on the colocated memory ports.
+  level; checked against the model's motion-vector code on a bench outside the suite in both
+  configurations, back-to-back write-backs and heavy back-pressure on the colocated memory
+  ports included; its unit test is not in the suite yet.
 - ec: the packer does not suspend slices (no PK_* save and restore); it reserves ring space per
   slice, so a channel waits for space before its ring is full (group slices reserve three more
   rows at slot size; frame slices wait for an empty ring).
@@ -205,7 +205,7 @@ and removal checks of the unbuffered reset nets wait for the layout flow, syn/st
   +666.4 ps, fv_rfc (rtl/refc/refc.f) +296.4 ps, fv_ime (rtl/ime/ime.f) +447.7 ps, fv_dbf
   (rtl/dbf/dbf.f) +123.2 ps, fv_vlc (rtl/ec/ec.f) +617.9 ps, fv_nal (rtl/ec/nal.f) +162.7 ps,
   fv_mc (rtl/tq/mc.f) +423.3 ps, fv_rfn (rtl/fme/rfn.f) +596.1 ps, fv_nbr (rtl/nbr/nbr.f)
-  +486.3 ps.
+  +508.5 ps.
 
 Checks not yet run
 ==================

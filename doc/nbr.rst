@@ -305,7 +305,8 @@ is final.
 
 FIN: for pq, DEPV = 0 or ``nbr_sb_me_nxt[TAG] > DEP`` in Q0; for cq, DEPV = 0 or
 ``nbr_sb_cf_nxt[TAG] > DEP`` in Q0. md and tq send their queries only after that wait, so FIN is
-1 for them; the bound checker asserts it for cq and nq.
+1 for them; the bound checker asserts that cq and nq queries are sent only after the wait and
+that every cr response has FIN = 1 (nr has no FIN field).
 
 Neighbor sources of the predictors. A, B, C, D are the 4x4 blocks of clause 8.4.1.3.2 for the
 partition; ``X.qn`` is quadrant n of neighbor MB X, ``cur.qn`` quadrant n of the current MB
@@ -463,11 +464,12 @@ Checkers
 
 dv/assert/nbr/fv_nbr_chk.sv, bound by dv/assert/nbr/fv_nbr_bind.sv to every fv_nbr: known
 control values; valid and data held until the transfer on every input and output stream; one
-response per query, in order (counts per kind), FIN = 1 on cq and nq responses; the one-hot
-grant; no line-buffer read during a write-back; the ME-final FIFO head matching the
-coding-final write-back; the colocated head matching the context query; write beats only
-after the request and exactly LEN + 1 of them; the done event only for a tag with no
-outstanding write; the scoreboard counters non-decreasing except the return to 0.
+response per query, in order (counts per kind), FIN = 1 on cr responses, cq and nq queries only
+after the coding-final wait; the one-hot grant; no line-buffer read during a write-back; the
+ME-final FIFO head matching the coding-final write-back; the colocated head matching the
+context query; write beats only after the request and exactly LEN + 1 of them; the done event
+only for a tag with no outstanding write; the scoreboard counters non-decreasing except the
+return to 0.
 
 Requirements on the clients
 ---------------------------
@@ -490,13 +492,25 @@ have are 0.
 Verification status
 -------------------
 
-Run so far: Verilator -Wall (with lint/verilator_waivers.vlt) and slang (lint/slang.flags)
-clean in both configurations, Verible format check clean, Yosys read_slang elaboration
-(syn/elab.tcl) clean in both configurations, and a bring-up smoke test kept outside the
-repository: frames of I, P and B types in each configuration's coding order, sequential and
-pipelined (ime, md and tq as three threads with the scoreboard waits and FIN = 0 retries),
-every response compared with the reference model's motion-vector code (predictor, P_Skip,
-spatial direct, MVP) and with the written neighbor data, colocated records, motion reports
-and done events checked, the nbr checker and the common-cell checkers bound, three seeds per
-configuration. The unit test written from this page is not in
-the repository yet (doc/known-issues.rst).
+Run on the files as they are here, in both configurations: Verilator ``--lint-only -Wall``
+with lint/verilator_waivers.vlt and slang with lint/slang.flags (no warning), the Verible format
+check with lint/verible.flags (clean), the Yosys read_slang elaboration of syn/elab.tcl with
+fv_nbr as the top (no latch, loop, undriven or multiply driven net, no warning), and ORFS
+synthesis of fv_nbr alone with syn/fv_unit.sdc in the multi-camera configuration (500 MHz,
+a quarter period of input and output delay; the line buffers map to 16 fakeregfile_128x64
+macros), timed with OpenSTA at the slow corner before placement: worst setup slack +508 ps,
+on the path from the frame-parameter table through the colocated-read row product
+(MBY x (MBWM1 + 1)).
+
+A bring-up smoke test kept outside the repository drives frames of I, P and B types in each
+configuration's coding order, three seeds per configuration, from random initial state with
+the nbr checker and the common-cell checkers bound: sequential and pipelined (ime, md and tq as
+three threads with the scoreboard waits and FIN = 0 retries), frames one MB wide and full
+width, one slice or several; ME-final and coding-final write-backs back to back (a transfer
+in the first cycle ready returns); and heavy back-pressure on the colocated memory ports
+(requests and write beats accepted one cycle in eight, read data after 10 to 40 cycles, write
+responses after 20 to 60 cycles, so that the colocated buffer fills and MB commands wait).
+Every response is compared with the reference model's motion-vector code (predictor, P_Skip,
+spatial direct, MVP) and with the written neighbor data; colocated records, motion reports and
+done events are checked. The unit test written from this page is not in the repository yet
+(doc/known-issues.rst).

@@ -248,16 +248,18 @@ module fv_nbr_store #(
     end
   endfunction
 
-  wire wm_fire = md_nbr_wm_valid && md_nbr_wm_ready;
-  wire wc_fire = tq_nbr_wc_valid && tq_nbr_wc_ready;
+  wire            wm_fire = md_nbr_wm_valid && md_nbr_wm_ready;
+  wire            wc_fire = tq_nbr_wc_valid && tq_nbr_wc_ready;
+  wire [WB_W-1:0] wm_st_nxt = wb_next(wm_st_q, wm_fire);
+  wire [WB_W-1:0] wc_st_nxt = wb_next(wc_st_q, wc_fire);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wm_st_q <= WB_IDLE;
       wc_st_q <= WB_IDLE;
     end else begin
-      wm_st_q <= wb_next(wm_st_q, wm_fire);
-      wc_st_q <= wb_next(wc_st_q, wc_fire);
+      wm_st_q <= wm_st_nxt;
+      wc_st_q <= wc_st_nxt;
     end
   end
 
