@@ -816,13 +816,16 @@ Per MB, steady state, against the 200-cycle stage budget of the architecture:
 
 Fractional arithmetic: the fractional datapath (identical in both configurations) interpolates,
 forms the residual and transforms one 8x8 block of one T candidate per cycle, pipelined with a
-latency of at most 24 cycles to the partition's final compare. Eight cycles read the kept neighbor
-costs and decide the directions of all partitions. A type covers the whole MB, so it needs
+latency of at most 24 cycles to the partition's final compare. Fourteen cycles read the kept
+neighbor costs and decide the directions of all partitions. A type covers the whole MB, so it needs
 4 blocks x 5 T candidates = 20 block transforms per list; two types give 40 (P) and 80 for two
 lists (B). The Q candidates cost only the coefficient averages, pipelined behind the transforms.
 Bi-prediction needs, per 8x8 block of the two types (8 blocks), up to two source planes per list
 (4 interpolation cycles) and one transform: 32 cycles, started when the L1 results are final (one
 more pipeline latency), then its own latency. With FME_ON = 0 the unit adds one register stage.
+The fractional rows of the table are the planning estimate; the built sequence (doc/fme.rst, job
+sequencer) takes P 88 and B 171 cycles per MB multi-camera, P 89 and B 178 sensor-node, measured
+by ``fv_fme_frac_multicam`` and ``fv_fme_frac_sensor``, within the 200-cycle stage budget.
 
 Differences from the reference paper
 ====================================

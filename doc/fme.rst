@@ -14,8 +14,8 @@ Video Encoder" (Zhou et al.), Section IV.D (variable-block-size refinement, 28 x
 candidate).
 
 The fractional search (``fv_fme*``: half-pel interpolation, 5T12S, LPT-DCT, bi-prediction
-cost, the fme-to-md handoff) is not specified on this page yet and not built
-(doc/known-issues.rst).
+cost, the fme-to-md handoff) is specified in `Fractional search`_; `Fractional build status`_
+states which of its parts are built.
 
 .. contents::
    :local:
@@ -100,9 +100,9 @@ the form the belt returns them instead: the pixel buffer becomes two buffers.
 
 The two buffers have separate write ports and are written in parallel; an MB's writes take at
 most 64 cycles (sensor-node region blocks) and overlap the 35-cycle windows, so the handoff no
-longer bounds the stage. fme instances the region buffer as one fv_ram_1r1w of ``2 x 16 x
-2,048`` / ``2 x 64 x 512`` bits (64 Kbit in both configurations, about 8 % less than the 280
-words of the old map) and the source buffer as one of ``2 x 24 x 128`` bits.
+longer bounds the stage. fme holds the region buffer in banks of fv_ram_1r1w, one per block
+column, addressed by {half, r, by} (`Fractional search`_, input buffers; 64 Kbit in both
+configurations, about 8 % less than the 280 words of the old map) and the source buffer as one of ``2 x 24 x 128`` bits.
 
 Signals (P = rfn, C = fme), in addition to those of doc/interfaces.rst (Stage handoff):
 
@@ -457,3 +457,517 @@ configurations, checker bound: no mismatch and no assertion failure. The unit te
 model: every header, result entry, region block and source word, with random belt latency and
 back-pressure, and print the interval per MB with ideal timing (P 125 cycles with three windows,
 90 with two, B 160, I 28, in both configurations).
+
+Fractional search
+-----------------
+
+Stage 4 of the MB pipeline (``fv_fme*``, prefix fme) takes each MB that rfn hands over, runs
+the fractional search of doc/algorithms-me.rst (Fractional search, Bi-prediction, Delivered
+results) on the partitions of the two filtered types, or its bypass when FME_ON is 0, and hands
+the MB to mode decision through the fme-to-md handoff (doc/interfaces.rst, Fractional to mode
+decision). The sections below fix the interfaces, buffers, sequencing, datapath and cycle
+counts. `Fractional build status`_ states which parts are built.
+
+Fractional modules
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 66
+
+   * - Module
+     - Latency
+     - Function
+   * - ``fv_fme``
+     - see `Fractional cycles per MB`_
+     - unit top: the rfn-to-fme buffers (region banks, source, result RAMs per list), the
+       input header queue and release, FME_ON lookup, the choice of path per MB, the fme-to-md
+       producer side (write half, free count, FV_FMH header)
+   * - ``fv_fme_byp``
+     - 2 (RAM read, one register stage)
+     - bypass sequencer: source copy and FV_FMR entries from the FV_RFR entries
+       (`Bypass`_)
+   * - ``fv_fme_frac``
+     - see `Fractional cycles per MB`_
+     - fractional path: sequencer, interpolation, LPT-DCT, candidate choice, bi-prediction,
+       the FMB copy and FMR writes of the path, completion (`Fractional path writes`_)
+   * - ``fv_fme_seq``
+     - 14 to the job table
+     - job sequencer: source and result reads, current MB, directions into the job table,
+       block tasks, window queue, plane issue (`Job sequencer`_)
+   * - ``fv_fme_dir``
+     - 3
+     - corner sums, corner keys, D1, D2, main axis and the 12 offsets of one partition and
+       list (`Direction`_)
+   * - ``fv_fme_win``
+     - NR + 4 (NR block rows)
+     - 14 x 14 integer window of one 8x8 block from the region banks, a new window every NR
+       cycles (`Block windows`_)
+   * - ``fv_fme_intp``
+     - 5
+     - 8 x 8 sample plane of one offset: horizontal pass, vertical pass, rounding
+       (`Interpolation`_)
+   * - ``fv_fme_lpt``
+     - 7
+     - residual, LPT-DCT rows and columns, the block's coefficient set (`LPT-DCT pipeline`_)
+   * - ``fv_fme_qsel``
+     - 10 after a job's last T4 set
+     - the 7 quarter coefficient sets of a block, the 12 block sums, accumulation per job, MV
+       costs, COST_F, then the 12-way key compare (`Candidate costs and choice`_)
+   * - ``fv_fme_bi``
+     - 1 (predBI), 5 after the last block's coefficients
+     - result table, bi-prediction plane, its cost and the direction of a B partition
+       (`Bi-prediction`_)
+
+The file list is ``rtl/fme/fme.f``: the modules above, the common cells they use
+(``fv_fifo_sync``, ``fv_ram_1r1w``), ``fv_rfn_mvc`` (the refinement's MV-cost pipeline, reused
+by ``fv_fme_qsel``) and the lambda table ``fv_ime_lambda`` of the coarse search, so that all
+three stages read one table. The refinement's list stays ``rtl/fme/rfn.f``.
+
+Fractional parameters and elaboration checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``fv_fme`` takes the configuration as every unit does (``NUM_CH`` .. ``FME_EN``, mapped to
+the ``CFG_*`` names). It uses ``FV_RD_BLK`` (block side of a region word), ``FV_TAG_N`` (the
+frame-parameter table) and ``CFG_FME_EN``. Elaboration stops when ``FV_CFG_ERR`` is not zero,
+``FV_RD_BLK`` is neither 16 nor 8, ``FV_NREGION`` is not 4, ``FV_RFG_NB * FV_NREGION`` exceeds
+``2^FV_RFG_AW``, ``FV_RFR_AW`` is not 5, ``FV_FMR_AW`` is not 4, ``FV_MV_W`` is not 14 or
+``FV_COST_W`` is not 20, or ``CFG_FME_EN`` is neither 0 nor 1.
+
+Fractional interfaces
+~~~~~~~~~~~~~~~~~~~~~
+
+All as doc/interfaces.rst and `Handoff from refinement to fractional search`_; fme is the
+consumer C of the rfn-to-fme handoff and the producer P of the fme-to-md handoff.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 24 12 34
+
+   * - Signal
+     - Width
+     - Dir
+     - Meaning
+   * - ``sch_ftab``, ``sch_ftab_vld``
+     - FV_TAG_N x FV_FTB_W, FV_TAG_N
+     - sch -> fme
+     - frame-parameter table; fme reads FV_FTB_FME of the MB's tag
+   * - ``rfn_fme_bw_en/half/addr/data``
+     - 1, 1, FV_RFG_AW, FV_BRD_W
+     - rfn -> fme
+     - region block writes (FV_RFG map)
+   * - ``rfn_fme_wr_en/half/addr/data``
+     - 1, 1, FV_RFB_AW, FV_BUF_W
+     - rfn -> fme
+     - source words (FV_RFB map, FV_SRCW layout)
+   * - ``rfn_fme_rw_en/half/addr/data``
+     - 1, 1, FV_RFR_AW, FV_RFR_W
+     - rfn -> fme
+     - result entries 9 l + pidx (FV_RFR)
+   * - ``rfn_fme_hdr_valid/ready/data``
+     - 1, 1, FV_RFH_W
+     - rfn -> fme, fme -> rfn, rfn -> fme
+     - header; ready is high while fme holds fewer than two headers
+   * - ``rfn_fme_rel``
+     - 1
+     - fme -> rfn
+     - release of the oldest owned half (registered)
+   * - ``fme_md_wr_en/half/addr/data``
+     - 1, 1, FV_FMB_AW, FV_BUF_W
+     - fme -> md
+     - source words (FV_FMB, FV_SRCW layout), from registers (see below)
+   * - ``fme_md_rw_en/half/addr/data``
+     - 1, 1, FV_FMR_AW, FV_FMR_W
+     - fme -> md
+     - result entry pidx (FV_FMR), from registers (see below)
+   * - ``fme_md_hdr_valid/ready/data``
+     - 1, 1, FV_FMH_W
+     - fme -> md, md -> fme, fme -> md
+     - header FV_FMH (MBH, LUSE, TYP[2], PMV[2], copied from FV_RFH), registered
+   * - ``fme_md_rel``
+     - 1
+     - md -> fme
+     - md releases its oldest half
+
+fme writes every FV_FMB word (0 .. 23) and every FV_FMR entry (0 .. 8) of each MB, zero for
+an entry whose partition is not of a delivered type, so md never reads a stale entry.
+
+The write ports come from the output registers of the two paths (bypass and fractional path)
+through one 2:1 multiplexer per bit, selected by the fractional path's strobe: the strobes of
+the idle path are low (reset, and between its MBs), and only one path works on an MB at a time.
+
+Input buffers
+~~~~~~~~~~~~~
+
+The rfn-to-fme buffers are instanced in fme (doc/interfaces.rst, stage handoff), all as
+``fv_ram_1r1w`` with the half as the address MSB:
+
+- **Region banks.** The FV_RFG words are split over ``NBS = FV_RFG_NBS`` banks (2 / 4) by
+  block column: word ``a = r NB + NBS by + bx`` goes to bank ``bx = a & (NBS - 1)`` at address
+  ``{half, r, by}`` (``{half, a >> log2 NBS}``; bits of ``rfn_fme_bw_addr`` above ``r`` are
+  0). Each bank holds ``2 x 4 NBS`` words of ``FV_BRD_W`` bits (2 x 8 x 2,048 / 2 x 16 x 512
+  bits; 64 Kbit in total in both configurations). One read of all banks at ``{half, r, by}``
+  returns one block row of region r: 32 columns by ``FV_RD_BLK`` rows.
+- **Source.** One RAM of ``64 x 128`` bits at ``{half, word}`` (words 24 .. 31 unused).
+- **Results.** One RAM per list, ``32 x FV_RFR_W`` bits at ``{half, pidx}``: an rfn write of
+  entry ``e`` goes to list 0 at pidx e when e < 9, else to list 1 at pidx e - 9. Entry p of
+  both lists is read in one cycle.
+
+The source and result read ports are shared by the two paths (only one path works on an MB);
+the region banks are read only by the fractional path, all at one address with a read enable
+per bank (`Block windows`_).
+
+Input header queue and release. rfn's headers enter a two-entry queue (``fv_fifo_sync``);
+``rfn_fme_hdr_ready`` is high while it holds fewer than two, so fme owns at most two halves.
+The head header is the MB in work; its half is the read half ``rh``. The head leaves the queue
+when fme has issued its last read of the half: for the bypass in the cycle of its last source
+read; for the fractional path in the cycle after its last region-bank read (``rd_last`` of
+``fv_fme_seq``, which follows the source and result reads). ``rfn_fme_rel`` pulses in the next
+cycle and ``rh`` toggles. The RAM read ports hold their last data, so a release right after the
+last read edge is safe.
+
+FME_ON. When the head MB starts, fme selects table entry MBH.TAG of ``sch_ftab`` and registers
+``fme_on = CFG_FME_EN & FTB_FME`` for the MB. An MB with FME_ON = 1 and LUSE not 00 runs the
+fractional path; an MB with FME_ON = 0 or LUSE 00 (I MB, whose nine list-0 entries are all
+zero) takes the bypass.
+
+Output handoff (fme to md)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+fme keeps the producer state of doc/interfaces.rst (Stage handoff): write half ``wh`` (reset
+0) and free count (reset 2). An MB starts only when the free count is at least 1, no FV_FMH
+header is offered and both paths are idle, so every write of the MB goes to half ``wh`` while
+fme owns it. The header is registered from the head FV_FMH fields in the cycle after the path's
+``wr_last`` and offered until md takes it; the transfer toggles ``wh`` and decrements the free
+count; ``fme_md_rel`` increments it in the next cycle. ``fme_md_hdr_ready`` low only holds the
+header and, through it, the start of the next MB.
+
+Bypass
+~~~~~~
+
+``fv_fme_byp`` serves an MB with fme_on = 0 (or LUSE 00). Step k = 0 .. 23 reads source word k
+and, for k < 9, result entry k of both lists; the cycle after each read registers the output
+write (the one register stage of doc/algorithms-me.rst, Delivered results):
+
+- FV_FMB word k = source word k.
+- FV_FMR entry p from the list entries E0 = FV_RFR(L0, p), E1 = FV_RFR(L1, p): when E0.VLD is
+  0 the entry is all zero; else VLD 1 and, for a P MB (LUSE bit 1 clear) PD = L0, MV[0] =
+  E0.MV, MV[1] = 0, COST = E0.COST; for a B MB PD = L0, MV[0] = E0.MV, COST = E0.COST when
+  ``E0.COST <= E1.COST``, else PD = L1, MV[1] = E1.MV, COST = E1.COST, and the other list's MV
+  is 0. E1 is used only for B MBs (list-1 entries of a P MB are not written by rfn).
+
+The last read (k = 23) ends the MB's use of the input half (the queue pops, the release
+follows in the next cycle); each write is offered two cycles after its read (RAM output, output
+register) and the header in the cycle after the last write. The regions are not read.
+
+Job sequencer
+~~~~~~~~~~~~~
+
+``fv_fme_seq`` runs one MB of the fractional path in three overlapping parts.
+
+Start phase. Step k = 0 .. 23 after the start reads source word k of the input half and, for
+k < 9, entry k of both result RAMs (one read per cycle, cycles 1 to 24 after the start cycle).
+Each source word is handed on as FMB word k (`Fractional path writes`_) and the luma words 0 ..
+15 are kept as the *current MB* (16 x 128 bits, pixel i of row j at ``[128 j + 8 i +: 8]``).
+Each entry pair goes, in the cycle after its read, into the *job table* (MV = 4 MI, REG, per
+list and pidx) and into ``fv_fme_dir`` (one instance per list), whose offsets enter the table
+three cycles later. An entry with VLD 0 in list 0 (a partition of no delivered type; list 1
+carries the same VLD bits) produces an all-zero FV_FMR write and is left out of the *VLD
+mask*. The job table is complete 14 cycles after the start cycle.
+
+Block tasks. A request generator then walks the block tasks in a fixed order:
+
+- main tasks: partitions p of the VLD mask in increasing pidx (that is type 0, then type 1),
+  per partition list 0 then (B) list 1, per list the blocks of the partition in quadrant order
+  (16x16: 0, 1, 2, 3; 16x8: 0, 1 / 2, 3; 8x16: 0, 2 / 1, 3; 8x8: its quadrant). A job (p, l)
+  is the run of its blocks;
+- bi-prediction tasks (B MBs): partitions p in increasing pidx, per block the window of the
+  list-0 result, then the window of the list-1 result. The tasks of partition p wait until the
+  results of both its jobs are in the result table.
+
+Each task requests one block window from ``fv_fme_win``: region REG of the job and ``(u0, v0)
+= (X0 + MI.x + bx - 3 - RX, Y0 + MI.y + by - 3 - RY)`` (formed modulo 2^16; the low five bits
+are exact since 0 <= u0 <= 17 and 0 <= v0 <= 15 by the region rule), with the task's tag (bi,
+list, pidx, quadrant, first and last block of the partition).
+
+Window queue. Windows enter a queue of three entries (``fv_fifo_sync``, two entries and an
+output register). A window is requested only while fewer than three windows are requested and
+not yet issued, so the queue never overflows and the reader needs no back-pressure; with the
+reader's latency of NR + 4 cycles and five issue cycles per window, three credits keep the
+issue busy.
+
+Plane issue. The head window goes to ``fv_fme_intp`` on consecutive cycles: for a main task
+five planes, offsets T0 .. T4 of the job (the plane tag carries the T index c); for a
+bi-prediction task two planes, the source offsets A, B of the list's chosen candidate (a T
+candidate gives its own offset twice; a Q candidate its source pair), tagged k = 2 list + j.
+The window leaves the queue with its last plane. The plane tag (13 bits: bi, list, pidx,
+quadrant, c or k, first, last) travels through the interpolation and the LPT-DCT.
+
+The start phase ends with ``rd_last``: the cycle after the last region-bank read of the MB, when
+every task has been requested and the reader has issued its reads.
+
+Direction
+~~~~~~~~~
+
+For each job ``fv_fme_dir`` takes the FV_RFR entry's eight neighbor costs and forms in three
+register stages:
+
+- d1: the four corner sums ``CS`` (22 bits, three 20-bit costs) and flags ``CU`` (a cost equal
+  to FV_COST_MAX is unavailable: the refinement writes FV_COST_MAX exactly for the neighbors
+  outside the window, and an available cost never reaches FV_COST_MAX since it is at most
+  70,119);
+- d2: the corner keys ``{CU, CS, index}`` (25 bits), D1 by a 4-way compare, the two adjacent
+  keys;
+- d3: D2, the main axis, s, t and the twelve quarter-pel offsets (T0 .. T4, Q0 .. Q6 of
+  doc/algorithms-me.rst, The 12 candidates, in that order).
+
+Outputs: D1 and D2 as corner indices, the main axis (``out_axis_y``) and offset c (0 .. 11 for
+T0 .. T4, Q0 .. Q6) with x at bits ``[6 c +: 3]`` and y at ``[6 c + 3 +: 3]``, signed quarter
+pels. The Q source pairs are the fixed T indices (0, 1), (0, 3), (1, 4), (3, 4), (3, 2), (3, 1),
+(0, 2) for Q0 .. Q6, so they are not carried.
+
+Block windows
+~~~~~~~~~~~~~
+
+A block task covers one 8x8 block (bx, by in {0, 8}) of a partition. The samples of all
+offsets in {-2, 0, 2}^2 lie in the 14 x 14 integer window with top-left ``(X0 + MI.x + bx - 3,
+Y0 + MI.y + by - 3)``, at ``(u0, v0)`` in region REG. ``fv_fme_win`` reads the block rows ``v0 /
+B .. (v0 + 13) / B`` of the region (B = FV_RD_BLK; a shift, not a divide): NR = 1 or 2 reads
+multi-camera, 2 or 3 sensor-node, one per cycle from all banks at ``{half, REG, by}``, keeps the
+returned rows (32 columns each) in row slots, then shifts the rows by ``v0 & (B - 1)`` and the
+columns by u0 and registers the 14 x 14 window: ``out_valid`` NR + 4 cycles after the request.
+A request is accepted while the reader is idle and in the cycle of its last read, so a window
+can be requested every NR cycles; the slots of the next window are written only after the
+previous window's rows are selected. Only the banks that hold window columns are read: bank b
+(columns B b .. B b + B - 1) when ``u0 <= B b + B - 1`` and ``u0 + 13 >= B b``, decided at the
+request. The read enables therefore differ per bank, and each enable net drives only the RAM
+macros of its own bank (the unread banks' rows in the slots are stale and are never selected).
+
+Interpolation
+~~~~~~~~~~~~~
+
+``fv_fme_intp`` forms the 8 x 8 plane of one offset (ox, oy) from a 14 x 14 window (pixel (c,
+r) at bits ``[8 (14 r + c) +: 8]``, c, r = 0 .. 13 for block pixels -3 .. 10) in five stages, one
+block per cycle, with one arithmetic for all nine offsets (x, y = 0 .. 7 the block's sample;
+offset codes 0, 1, 2 for -2, 0, +2):
+
+- i1 (i1a pair sums e + j, f + i, g + h and G; i1b combine; horizontal pass, 13 rows x 8
+  columns, window rows ``ry + {0 .. 12}`` with ``ry = 1`` for
+  oy = 2, else 0): ``H = b1``, the horizontal 6-tap over window columns ``cx + x + {0 .. 5}``
+  (``cx = 1`` for ox = 2, else 0) for a half ox, ``H = 32 G`` with G at window column x + 3 for
+  ox = 0; 15 bits signed;
+- i2 (i2a pair sums of H; i2b combine; vertical pass, 8 x 8): ``V`` = the vertical 6-tap over
+  H rows ``y + {0 .. 5}`` for a half oy, ``V = 32 H`` of H row y + 3 for oy = 0; 20 bits signed;
+- i3: ``sample = Clip1((V + 512) >> 10)``.
+
+This equals the standard's samples: G for (0, 0) (``(1024 G + 512) >> 10 = G``), b for a half ox
+(``(32 b1 + 512) >> 10 = (b1 + 16) >> 5``), h likewise for a half oy, and j for both (``V = j1``,
+the horizontal 6-tap first, as doc/algorithms-me.rst allows).
+
+LPT-DCT pipeline
+~~~~~~~~~~~~~~~~
+
+``fv_fme_lpt`` takes one 8 x 8 plane and the current block (16 rows of the current MB are held
+in registers, loaded from the source RAM while the directions are formed) per cycle, in seven
+stages. Each pass uses the symmetry of the basis (C0, C2 even: ``Ck[7 - x] = Ck[x]``; C1, C3
+odd: ``Ck[7 - x] = -Ck[x]``), so a dot product of 8 becomes one of 4:
+
+- l1: residual ``r = Cur - sample`` (9 bits signed, 64 subtracts);
+- l2 .. l4: rows. l2 butterflies ``e = r[x] + r[7 - x]``, ``o = r[x] - r[7 - x]`` (x = 0 .. 3);
+  l3 the 128 constant products ``Ck[x] e`` (k even) or ``Ck[x] o`` (k odd); l4 the four-term
+  sums, ``T1[y][k] = (sum + 4) >> 3`` (13 bits signed);
+- l5 .. l7: columns, the same three steps over y: ``F[l][k] = (sum + 4) >> 3`` (15 bits
+  signed).
+
+Sums are exact in 20 bits signed. The output is the block's 16 coefficients, F[l][k] at bits
+``[15 (4 l + k) +: 15]``, with the job, block and candidate index as a tag.
+
+Candidate costs and choice
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``fv_fme_qsel`` keeps the T0 .. T3 coefficient sets of the block in work and, in the cycle the
+T4 set arrives, q1 registers the five T sets and the seven quarter sets ``FQ = (FA + FB) >> 1``
+of the fixed source pairs; q2 forms the magnitudes and the four-term sums (16 bits), q3 the
+twelve ``LPT(block)`` sums (18 bits), q4 the job's twelve accumulators (20 bits; loaded by the
+job's first block). For the job's last block, q1 also registers the twelve candidate MVs ``4 MI
++ offset`` (from the job table), the list's PMV and the row QP, and twelve instances of
+``fv_rfn_mvc`` form ``MVC = LR(QP, R)`` and the distance ``|mvd.x| + |mvd.y|`` in four stages,
+aligned with the accumulators after one wait cycle. q5 forms ``COST_F = SAT(LPT + MVC)`` and the
+keys ``KEY(mv, COST_F)`` (cost 20, distance 16, mv.y and mv.x with inverted sign, 64 bits, as
+refinement); a comparator tree picks MF and CF in four stages (12 -> 6 -> 3 -> 2 -> 1), with
+the candidate index and its MV cost as payload. Keys of different MVs differ, so the tree's
+grouping does not matter.
+
+Results. A P job's result is the FV_FMR entry (VLD 1, PD L0, MV[0] = MF, MV[1] = 0, COST = CF).
+Every job's result (B included) also enters the sequencer's candidate table (for the
+bi-prediction source offsets) and the result table of ``fv_fme_bi``.
+
+Bi-prediction
+~~~~~~~~~~~~~
+
+For a B partition, once both lists' results are known, each of its blocks gets two windows
+(list 0's and list 1's region at the list's MI) and four planes: P0, P1 the source planes of
+MF(L0), P2, P3 those of MF(L1) (`Job sequencer`_). ``fv_fme_bi`` keeps P0 .. P2 and, with P3,
+forms ``predBI = (((P0 + P1 + 1) >> 1) + ((P2 + P3 + 1) >> 1) + 1) >> 1`` per sample:
+``(A + B + 1) >> 1`` of a Q candidate's source planes (the plane itself for a T candidate, where
+A = B) and then ``(plane0 + plane1 + 1) >> 1`` of doc/algorithms-me.rst. predBI goes through
+``fv_fme_lpt`` (its plane input is shared: predBI leaves ``fv_fme_bi`` one cycle after a bi
+plane, when the interpolation outputs no T plane, since every T plane of the MB was issued
+before the first bi plane); b1 forms the magnitudes and four-term sums of the coefficients, b2
+LPT(block), b3 the partition's accumulator; after the last block, b4 ``COST_BI = SAT(LPT +
+MVC_L0(MF_L0) + MVC_L1(MF_L1))`` with the MV costs kept with the results, and b5 the
+direction: the lowest of CF(L0), CF(L1), COST_BI, ties L0, L1, Bi. The FV_FMR entry is VLD 1,
+PD, the MVs of the used lists (the other 0) and COST of the direction.
+
+Fractional path writes
+~~~~~~~~~~~~~~~~~~~~~~
+
+``fv_fme_frac`` writes, through its output registers, FMB word k one cycle after the
+sequencer holds source word k (cycles 4 to 27 after the start), the all-zero FMR entries of the
+partitions of no delivered type (start phase), and the FMR entry of each delivered partition:
+for P when its job result leaves ``fv_fme_qsel``, for B when ``fv_fme_bi`` decides its
+direction. At most one entry source is active in a cycle (the zero entries are written before
+the first result; P and B results belong to different MBs). ``wr_last`` pulses two cycles after
+the last write, once the FMB copy, the reads of the input half and one result per delivered
+partition are done.
+
+Fractional cycles per MB
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bypass: counted from the cycle in which the MB starts (``mb_start``, cycle 0), the 24 reads take
+cycles 1 to 24, ``rfn_fme_rel`` pulses in cycle 25, the last write is offered in cycle 26 and
+the header in cycle 27. With md taking the header at once, the next MB can start in cycle 28:
+28 cycles per MB, within the 200-cycle stage budget.
+
+Fractional path: the job table is complete in cycle 14; the first window request follows, the
+first window is issued NR + 5 cycles later (reader and queue), then one block per 5 cycles: 2
+types x 4 blocks = 8 blocks per list (40 issue cycles for P, 80 for B). The last T plane reaches
+the FMR write 5 (interpolation) + 7 (LPT-DCT) + 10 (candidate choice) + 1 (output register)
+cycles after its issue. For B the bi-prediction tasks of the first partitions start right after
+the main tasks (their results are known by then), 2 issue cycles per window and one window per
+NR cycles from the reader, 16 windows for the 8 blocks; the last partition's tasks wait for its
+list-1 result; its predBI costs follow after 5 + 1 + 7 + 5 + 1 cycles. Measured on the bench of
+`Fractional verification status`_, cycle of ``wr_last`` (header offered one cycle later, next
+MB start one more cycle later with md taking the header at once):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - MB
+     - multi-camera
+     - sensor-node
+   * - P (FME_ON = 1)
+     - ``wr_last`` in cycle 85 or 86: at most 88 cycles per MB
+     - cycle 87: 89 cycles per MB
+   * - B (FME_ON = 1)
+     - cycle 169: 171 cycles per MB
+     - cycle 176: 178 cycles per MB
+   * - I, or FME_ON = 0
+     - cycle 26: 28 cycles per MB
+     - the same
+
+The figures do not depend on the partition types (two types always cover 8 blocks per list).
+All are within the 200-cycle stage budget. doc/algorithms-me.rst (Cycle budgets) estimates 72
+(P) and 168 (B); the difference is the direction phase (14 cycles, not 8), the window reader and
+queue latency before the first issue, the 1-cycle wait for the MV costs and the output
+register, and for sensor-node the 3-row window reads of the bi-prediction tasks.
+
+Fractional storage
+~~~~~~~~~~~~~~~~~~
+
+RAMs (fv_ram_1r1w): region banks 64 Kbit, source 8 Kbit, results 2 x 32 x 211 bits.
+Flip-flops, main items: input header queue 2 x FV_RFH_W; current MB 2,048; job table 18 x 102;
+block-window reader row slots 2 x 16 x 256 (multi-camera) or 3 x 8 x 256 (sensor-node), row
+stage 14 x 256, window 1,568; window queue 3 x 1,578; interpolation 13 x 8 x (3 x 10 + 8) +
+13 x 8 x 15 + 64 x (3 x 16 + 15) + 64 x 20 + 512; LPT-DCT 64 x 9 + 64 x 20 + 128 x 20 + 32 x 13
++ 32 x 20 + 64 x 20 + 240; candidate choice 4 x 240 (T sets) + 12 x 240 (q1) + 12 x 64 x 16 / 16
++ 12 x 18 + 12 x 20, twelve MV-cost pipelines, 12 x 81 (q5) and the compare tree; bi-prediction
+3 x 512 planes, 512 predBI, result table 18 x 61; output registers (one FMB word, one FMR
+entry, the FMH header).
+
+Fractional timing
+~~~~~~~~~~~~~~~~~
+
+The bypass holds a 2:1 multiplexer per output bit and one 20-bit compare between the RAM output
+and the output registers. The fractional path keeps each stage to one add level of a few
+operands or one compare: the 6-tap filters are split into pair sums and combines for each
+pass; the constant products of the LPT-DCT have their own stages; the quarter sets, the
+magnitude sums, the accumulators, the cost add and each level of the key compare tree are
+separate stages. The job-table multiplexers (18 entries) ahead of the window coordinate adds and of
+the plane offsets are the longest control paths. The region banks' read enables are one net per
+bank, each driving only that bank's macros. Synthesis and timing: see `Fractional verification
+status`_.
+
+Fractional checker
+~~~~~~~~~~~~~~~~~~
+
+``dv/assert/fme/fv_fme_chk.sv``, bound to ``fv_fme`` by ``fv_fme_bind.sv``: no unknown control;
+the ``rfn_fme_hdr`` and ``fme_md_hdr`` streams hold valid and data until the transfer; fme holds
+at most two rfn halves and releases only owned halves; rfn writes only halves fme does not own;
+fme writes only its write half while it owns it and never the half of an offered header; the md
+free count stays in 0 .. 2; every MB writes all 24 FMB words and 9 FMR entries before its
+header; the frame tag of a started MB is valid; and an MB with FME_ON = 1 and LUSE not 00 is
+not served by the bypass (``a_fme_on_served``).
+
+``dv/assert/fme/fv_fme_frac_chk.sv``, bound to ``fv_fme_frac`` by the same file: no unknown
+control; a start only while idle; ``rd_last`` and ``wr_last`` only while busy; the window queue
+credits at most 3 and every delivered window accepted; T planes 1 .. 4 of a window issue in the
+cycle after plane c - 1, and the second source plane of a bi-prediction window after the first;
+at most one LPT-DCT input and one FMR entry source per cycle; writes only while busy; never
+more result entries than delivered partitions.
+
+Fractional build status
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Built and connected: every module of `Fractional modules`_. An MB of a frame with FME_ON = 1
+and LUSE not 00 runs the fractional path; FME_ON = 0 frames and I MBs take the bypass.
+
+Fractional verification status
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run: Verilator ``--lint-only -Wall`` with lint/verilator_waivers.vlt and slang with
+lint/slang.flags on ``fv_fme`` (rtl/fme/fme.f) in both configurations (no warning); Yosys
+``read_slang``, ``hierarchy -check``, ``proc``, the latch check and ``check -assert``
+(syn/elab.tcl) on ``fv_fme`` in both configurations (no problem); Verible format check of the
+unit's files. Benches that are not part of the repository, from random initial state
+(``--x-assign unique --x-initial unique``, ``+verilator+rand+reset+2``), checkers bound:
+
+- ``fv_fme`` against the reference model: MBs of random frames (1 to 6 by 1 to 4 MBs; flat,
+  noise and smooth textures with global motion and noise; P, B and I; 80 % of the MBs in
+  FME = 1 frames), each searched by the model's motion search (dv/model, ``motion_search``)
+  with random PMVs and QP; the handoff carries the model's refinement results, its windows'
+  32 x 32 regions (edge-replicated outside the frame) and the source; every FMB word, FMR entry
+  and FMH header is compared with the model's delivered results (fractional, or the bypass for
+  FME = 0 and I). 300 MBs per run, seeds 1 to 6 with random header back-pressure and md
+  release delays and seeds 7, 8 without, both configurations: no mismatch and no assertion
+  failure. The runs covered all four partition types and the three directions (L0, L1, Bi) of
+  B partitions; the cycle figures of `Fractional cycles per MB`_ were measured on them.
+- ``fv_fme_intp`` and ``fv_fme_lpt``: random blocks (random, extreme and saturating pixel
+  values; all nine offsets) compared sample for sample and coefficient for coefficient with the
+  reference model's luma interpolation and LPT-DCT through DPI-C: no mismatch.
+- One-line faults in the fractional modules (a quarter source pair, the sign inversion of the
+  key's MV, the predBI rounding, the direction tie rule, the window margin, the block order of
+  a partition, the window reader's accept condition) each made the model bench fail.
+
+Synthesis: ``make synth SYNTH_TOP=fv_fme SYNTH_F=rtl/fme/fme.f SYNTH_SDC=syn/fv_unit.sdc``
+(multi-camera, ASAP7, slow corner, 2 ns, a quarter period of input and output delay). A first
+run gave about 395,000 cells (about 50,700 flip-flops; the region banks, source and result RAMs
+on fakeregfile macros) and a worst slack of -1,655.7 ps: a single read-enable net, then shared
+by both region banks, drove the read enables of all 90 macros of the banks unbuffered (the
+macros are outside the gate netlist that synthesis sizes); all 94 failing endpoints were on that
+net, and the worst register path elsewhere had +567.5 ps (the interpolation's first stage). The
+per-bank read enables of `Block windows`_ replace that net. The run on the present RTL: 394,480
+cells (50,739 flip-flops), chip area 62,205 um2 before placement, worst setup slack +351.8 ps (a
+read-address bit of the region banks, driving the 90 macros of both banks unbuffered), worst
+path to a flip-flop +559.9 ps (the interpolation's first stage), total negative slack 0; worst
+hold path +67.2 ps with ideal clocks. The sensor-node configuration and the layout flow were not
+run on the unit.
+
+The unit tests ``fv_fme_bypass_multicam``, ``fv_fme_bypass_sensor``, ``fv_fme_frac_multicam``
+and ``fv_fme_frac_sensor`` (dv/unit/fme, in ``make test``, written from this page) drive the
+rfn-to-fme handoff from the reference model's refinement results and compare every FV_FMH
+header, FMB word and FMR entry with the model's delivered results, under random write order,
+md back-pressure, release delays and a reset under traffic, with the checkers bound. With ideal
+timing they measure 28 cycles per bypass MB, 88 / 89 per fractional P MB and 171 / 178 per
+fractional B MB (multi-camera / sensor-node).
