@@ -27,7 +27,9 @@ Built but not yet instantiated in ``fv_venc``:
   ``fv_ime_multicam_lat5``);
 - dbf (deblocking filter; unit tests ``fv_dbf``, ``fv_dbf_sensor``);
 - mc (motion compensation, stage 6a of tq; unit tests ``fv_mc_multicam``, ``fv_mc_sensor``);
-- rfn (refinement half of fme; unit tests ``fv_rfn_multicam``, ``fv_rfn_sensor``).
+- rfn (refinement half of fme; unit tests ``fv_rfn_multicam``, ``fv_rfn_sensor``);
+- fme (fractional half with its FME_ON = 0 bypass; unit tests ``fv_fme_bypass_multicam``,
+  ``fv_fme_bypass_sensor``, ``fv_fme_frac_multicam``, ``fv_fme_frac_sensor``).
 
 Their timing on their own is under missed targets.
 
@@ -61,7 +63,10 @@ Their timing on their own is under missed targets.
   requests); the interface and rfc need a change before ime and rfc are connected in the
   sensor-node configuration. ``fv_rfc_sensor_srd_partial`` fails for this reason
   (dv/tests.known_fail).
-- fme: the fractional search (``fv_fme*``) is not built yet; refinement (``fv_rfn*``) is built.
+- fme: the fractional search takes P 88 / 89 and B 171 / 178 cycles per MB (multi-camera /
+  sensor-node; ``fv_fme_frac_*``), above the 72 / 168 estimates of doc/algorithms-me.rst (Cycle
+  budgets), within the 200-cycle stage budget; about 395,000 cells and 50,700 flip-flops in ORFS
+  synthesis (multi-camera), the block-window row buffers and window queue about 17,000 of them.
 - Refinement: 12 register stages from the array read to the best registers, against the 10 of
   doc/algorithms-me.rst (latency only); generic synthesis gives about 102,000 cells and 21,600
   flip-flops in both configurations (256 absolute differences per cycle everywhere), large for
@@ -137,8 +142,7 @@ Weaknesses
 - Verilator evaluates ``$stable`` and ``$past`` wrongly inside generate loops of more than one
   iteration: the checkers that need them per element are written without them.
 - The SDC has no max-delay constraints on the handshake and asynchronous-FIFO crossing paths.
-- Refinement to fractional handoff: one belt block per write (doc/interfaces.rst, FV_RFG); fme,
-  its consumer, is not built yet.
+- Refinement to fractional handoff: one belt block per write (doc/interfaces.rst, FV_RFG).
 - Top-level descriptor test: only client desc issues AXI bursts, so cross-ID reordering of the
   memory model is not exercised; SKIPPED_LATE, the non-IDR size check, STAGING_OVERFLOW and
   frame completion need the pipeline units.
@@ -205,7 +209,7 @@ and removal checks of the unbuffered reset nets wait for the layout flow, syn/st
   +666.4 ps, fv_rfc (rtl/refc/refc.f) +296.4 ps, fv_ime (rtl/ime/ime.f) +447.7 ps, fv_dbf
   (rtl/dbf/dbf.f) +123.2 ps, fv_vlc (rtl/ec/ec.f) +617.9 ps, fv_nal (rtl/ec/nal.f) +162.7 ps,
   fv_mc (rtl/tq/mc.f) +423.3 ps, fv_rfn (rtl/fme/rfn.f) +596.1 ps, fv_nbr (rtl/nbr/nbr.f)
-  +508.5 ps.
+  +508.5 ps, fv_fme (rtl/fme/fme.f) +351.8 ps.
 
 Checks not yet run
 ==================

@@ -226,6 +226,18 @@ The hardest units have testbenches of their own; expected values come from the r
      - ``fv_rfn_multicam``, ``fv_rfn_sensor``
      - cmd
      - registered
+   * - Fractional search against the model: bypass (source copy, entry rule with the L0/L1 tie,
+       header copy), FME_ON lookup by tag, I MBs in FME_ON = 1 frames, fractional path
+       (directions, 5T12S, LPT-DCT, quarter averages, MV costs, bi-prediction, direction ties),
+       both handoffs (ownership, producer rule, release order), reset under traffic, cycles per MB
+     - I, P, B with FME 0 and 1 in one run; table entries reused by later frames; words fme must
+       ignore; ties CF(L0) = CF(L1), CF(L1) = COST_BI, CF(L0) = COST_BI; unavailable neighbor
+       costs; integer, half and quarter winners; md back-pressure, long releases; random
+       initial state
+     - ``fv_fme_bypass_multicam``, ``fv_fme_bypass_sensor``, ``fv_fme_frac_multicam``,
+       ``fv_fme_frac_sensor``
+     - cmd
+     - registered
    * - Neighbor context against the model: 16x16 predictor (ME-final), P_Skip, spatial direct
        with colocated records, MVP of every partition type with the directional rules, Intra4x4
        modes, pixel edges, total_coeff, I_PCM override, scoreboard publication and FIN,
