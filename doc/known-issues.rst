@@ -88,9 +88,9 @@ Their timing on their own is under missed targets.
 - mc: the unit tests do not exercise FV_MRSP_DROP responses (aborted frames) or belt read
   latency beyond 8 cycles.
 - nbr (neighbor context and motion-vector prediction): built (doc/nbr.rst), not yet at the top
-  level; checked against the model's motion-vector code on a bench outside the suite in both
-  configurations, back-to-back write-backs and heavy back-pressure on the colocated memory
-  ports included; its unit test is not in the suite yet.
+  level; unit tests ``fv_nbr_multicam``, ``fv_nbr_sensor``, ``fv_nbr_break_all``. Not checked by
+  them: the request timing of colr (t + 3) and colw (t + 5), ready independence from valid, the
+  colocated buffer held full; PMV values of FIN = 0 answers are unspecified and not compared.
 - ec: the packer does not suspend slices (no PK_* save and restore); it reserves ring space per
   slice, so a channel waits for space before its ring is full (group slices reserve three more
   rows at slot size; frame slices wait for an empty ring).

@@ -512,5 +512,12 @@ in the first cycle ready returns); and heavy back-pressure on the colocated memo
 responses after 20 to 60 cycles, so that the colocated buffer fills and MB commands wait).
 Every response is compared with the reference model's motion-vector code (predictor, P_Skip,
 spatial direct, MVP) and with the written neighbor data; colocated records, motion reports and
-done events are checked. The unit test written from this page is not in the repository yet
-(doc/known-issues.rst).
+done events are checked.
+
+The unit tests of dv/unit/nbr (``fv_nbr_multicam``, ``fv_nbr_sensor``, ``fv_nbr_break_all`` in
+dv/tests.list), written from this page, check every response, colocated request and record,
+counter change, motion report and run-done event against the reference model or the
+testbench's records of the write-backs. They cover I, P and B frames with every slice height,
+aborted and preempted frames, and a reset under traffic, with the checker bound;
+``fv_nbr_break_all`` passes only when each of nine deliberate faults in the expected values is
+caught.

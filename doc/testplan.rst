@@ -244,10 +244,17 @@ The hardest units have testbenches of their own; expected values come from the r
        colocated reads and writes, motion reports, done events, both coding orders, cycles per MB
      - A, B, C, D each unavailable at frame and slice edges; C replaced by D; frames one MB wide;
        tag reuse across runs; FIN = 0 retries; back-to-back write-backs of one column;
-       back-pressure on every response and memory port; random initial state
+       back-pressure on every response and memory port; aborted frames (DROP responses);
+       best-effort frames preempted into two runs; reset under traffic; random initial state
      - ``fv_nbr_multicam``, ``fv_nbr_sensor``
      - cmd
-     - planned
+     - registered
+   * - Neighbor-context testbench checks fail on a wrong expectation (predictor, P_Skip, direct,
+       neighbor data, MVP, total_coeff, colocated write data, counter timing, motion report)
+     - one deliberate fault per check
+     - ``fv_nbr_break_all``
+     - cmd
+     - registered
    * - Mode decision against the model: Intra4x4 loop (issue table, forwarding, predicted
        modes, J_I4), Intra16x16 and chroma decisions, skip test, luma and chroma MC of
        candidates, MC reachability, mvd and rate, decision order, fme and nbr handoffs, cycles
