@@ -48,16 +48,17 @@ for the context response (the skip and direct MVs and the MV predictors come fro
                      +--------------------------------------------------+
                      | F: fv_md_f (control)                             |
    nbr cq/cr <-----> |   fv_md_fin   entry, copy, context               |
-   nbr mq/mr <-----> |   fv_md_mvp   MVP queries; fv_md_rate mvd, cost  |
-   md_rfc_brd <----> |   fv_md_breg x4  belt reads, regions, window rows|
-                     |   fv_md_interp x4  luma quarter-pel, 1 row/cycle |
-                     |   fv_md_reach MC-reachable test                  |
-   md_mc_crd  <----> |   fv_md_cmc   chroma MC of the skip/direct MVs   |
-                     |   fv_md_skip  fwd4 + quant zero test             |
+                     |   fv_md_fmot  slot motion; fv_md_reach MC test   |
+                     |   fv_md_fjob  prediction jobs of the 3 slots     |
+   md_rfc_brd <----> |   fv_md_brarb + 2 x fv_md_breg (one per list)    |
+                     |   2 x fv_md_interp  luma quarter-pel, 1 row/cycle|
+                     |   fv_md_pst   prediction store, bi average       |
+   md_mc_crd  <----> |   fv_md_crq   chroma reads, fv_md_cmc            |
                      |   fv_md_intra Intra16x16 and chroma decisions:   |
                      |     fv_md_i16p, 2 x fv_md_cip (fv_md_plane),     |
                      |     4 x fv_md_satd4, 5 x fv_md_lr                |
-                     |   fv_md_satd  4 x fv_md_satd4 (inter costs)      |
+   nbr mq/mr <-----> |   fv_md_fcost fv_md_satd, fv_md_skip, fv_md_mvp, |
+                     |     fv_md_rate, fv_md_lr, fv_md_dec              |
                      +--------------------------------------------------+
                               | F-to-L record (2 entries) + FLB RAM 2x48
                               v
@@ -129,8 +130,8 @@ Modules
    * - ``fv_md_interp``
      - 6 after window row r + 5
      - F: quarter-pel luma interpolation (clause 8.4.2.2.1) of one block of one list, one output
-       row of up to 16 samples a cycle from a stream of 21-sample window rows; two instances
-       per list
+       row of up to 16 samples a cycle from a stream of 21-sample window rows; one instance
+       per list as built (`F as built`_)
    * - ``fv_md_cmc``
      - 2 after area row r + 1
      - F: chroma prediction of one list for the skip test (clause 8.4.2.2.2), one row of eight
@@ -162,8 +163,34 @@ Modules
      - F: SATD of one inter candidate: four ``fv_md_satd4``, one 8x8 quadrant a cycle; SATD8
        of the quadrants and the sums of every partition type (16x16, 16x8, 8x16)
    * - ``fv_md_f``
-     - fixed schedule
-     - F control: states, job sequencing, handoffs (not written, `Status`_)
+     - one MB at a time, `F as built`_
+     - F control: entry (``fv_md_fin``), MB start, frame-table fields, slot-0 reachability,
+       the FLB write port and the FLB half count, F's best as an FV_MDR record, the push to L
+   * - ``fv_md_fmot``
+     - 0
+     - F: motion of the three slots (PT, PD and MV per partition, REF and MV per quadrant),
+       slot 0's reachability request, merged direct lists (combinational)
+   * - ``fv_md_fjob``
+     - jobs the cycle after the start
+     - F: prediction-job sequencer (slots 0, 1, 2, partitions in order, one job per used list
+       to that list's ``fv_md_breg``) and per-slot row counts (slot complete)
+   * - ``fv_md_brarb``
+     - 1
+     - F: the block-read port shared by the two ``fv_md_breg``: round-robin choice into an
+       output register, owner FIFO steering the in-order responses
+   * - ``fv_md_pst``
+     - 1
+     - F: prediction store: luma of the three slots, chroma of slot 0, bi-prediction average
+       on the write with a flag per row half
+   * - ``fv_md_crq``
+     - 2 after beat r + 1
+     - F: chroma reads of slot 0 (at most four requests, the distinct MVs per list) and
+       ``fv_md_cmc`` fed from the beats as they arrive
+   * - ``fv_md_fcost``
+     - 2 after the last cost
+     - F: SATD order, skip test, MVP job order, rates of the plain slots, J(direct) and the
+       decision without Intra4x4 (``fv_md_satd``, ``fv_md_skip``, ``fv_md_mvp``,
+       ``fv_md_rate``, ``fv_md_lr``, ``fv_md_dec``)
    * - ``fv_md_l``
      - pop to decision 189
      - L: the F to L record FIFO (``fv_fifo_sync``, two entries), two decision slots,
@@ -189,8 +216,10 @@ Parameters: the 24 configuration parameters of every unit (NUM_CH, MAX_WIDTH, MA
 P_SR_X, P_SR_Y, B_SR_X, B_SR_Y, IME_CAND, RFC_BANKS, BELT_BYTES, P_BELT_ROWS, P_BELT_COLS,
 B_BELT_ROWS, B_BELT_COLS, GROUP_ROWS, GROUP_SKEW, ROWS_IN_TURN, AXI_DATA_W, AXI_ADDR_W,
 AXI_ID_W, MAX_RD_OUT, MAX_WR_OUT, FRAMES_IN_FLIGHT, FME_EN), mapped to the CFG_* names of
-``fv_cfg_derived.vh``; and BRD_LAT, the block-read latency md plans for (7, doc/refc.rst, read
-pipeline). Every signal is in the core clock domain.
+``fv_cfg_derived.vh``. The unit has no block-read latency parameter: its block reads work
+with any response latency (the budget below assumes BRD_LAT = 7, doc/refc.rst, read
+pipeline), with at most 16 reads outstanding (``fv_md_brarb``). Every signal is in the core
+clock domain.
 
 .. list-table::
    :header-rows: 1
@@ -288,16 +317,14 @@ Buffers
      - 2 regions x 32 rows x 256 bits, flip-flops (a block response writes its FV_RD_BLK rows
        in one cycle; a window row is read in one cycle)
      - a 32x32 partition-aligned luma region per prediction job; two, so that the reads of the
-       next job overlap the streaming of the current one. 16 Kbit per instance, four instances:
-       the largest flip-flop array of the unit, a candidate for a RAM with a column-half
-       split when the unit is synthesized
-   * - prediction store
-     - 24 x 128 flip-flops per candidate slot, three slots (skip or direct, type 0, type 1)
-     - luma prediction of each inter candidate (rows 0..15), bi-prediction averaged; the
-       skip/direct slot also holds the chroma prediction (rows 16..23 in FV_SRCW layout)
-   * - chroma reference buffer
-     - ``fv_ram_1r1w`` 2 lists x 2 MVs x 9 rows x 144 bits
-     - 9x9 Cb and Cr reference samples of each distinct skip or direct MV
+       next job overlap the streaming of the current one. 16 Kbit per instance, two instances
+       (one per list): the largest flip-flop array of the unit; each row is a register of its
+       own, so that synthesis keeps no memory array (the flow refuses arrays above 4,096 bits)
+   * - prediction store (``fv_md_pst``)
+     - 16 x 128 flip-flops per candidate slot, three slots (skip or direct, type 0, type 1),
+       plus 8 x 128 for slot 0's chroma; one average flag per slot, row and 8-sample half
+     - luma prediction of each inter candidate (rows 0..15), bi-prediction averaged; slot 0
+       also holds the chroma prediction (words 16..23 in FV_SRCW layout)
    * - F to L record
      - two-entry register FIFO of MD_FLR_W bits
      - `F to L handoff`_
@@ -396,8 +423,9 @@ a cycle. Every read lies inside the MB's lease, because every MV md uses is MC-r
 Region reuse (a job whose window lies in the region already held skips its reads) is not built;
 it would save block-port accesses for jobs with nearby MVs.
 
-Interpolation (``fv_md_interp``, two per list). ``fv_md_breg`` streams a job's integer window
-from the region buffer one row a cycle, aligned to 21 samples (window row i is reference row
+Interpolation (``fv_md_interp``, two per list in this plan, one per list as built).
+``fv_md_breg`` streams a job's integer window from the region buffer one row a cycle, aligned to
+21 samples (window row i is reference row
 iy - 2 + i, columns ix - 2 .. ix + 18; an 8-wide job uses the first 13), into one of the two
 interpolators of the job's list (jobs alternate between them; the L0 and L1 jobs of a
 bi-predicted partition use the same instance index in the same cycles). Stages: s1 the row and
@@ -483,6 +511,56 @@ B slice: B_Direct_16x16 (slot 0 when usable), the delivered types in the order 1
 8x16, B_8x8, then I16; I slice: I16. A later candidate replaces the best only when strictly
 lower. When the skip test passes (P_Skip or B_Skip), the MB is that skip kind and F marks the
 record so that L skips the loop.
+
+F as built
+----------
+
+``fv_md_f`` and the modules it instantiates realize `F: candidates`_ with these differences
+from the plan above, all in the direction of fewer units and one MB at a time:
+
+- One ``fv_md_breg`` and one ``fv_md_interp`` per list (two of each, not four);
+  ``fv_md_brarb`` shares ``md_rfc_brd`` between the two (round-robin into an output register;
+  a 16-entry owner FIFO steers the in-order responses and limits the reads outstanding).
+- The chroma reference buffer is not built: the nine beats of each ``md_mc_crd`` response go
+  straight into one ``fv_md_cmc`` as they arrive (the port has no back-pressure, and the
+  beats of the requests of one MB arrive in request order), and its rows are written into
+  slot 0's chroma in the prediction store with the request's quadrant mask.
+- Bi-prediction averaging in ``fv_md_pst``: each list writes the rows of its own jobs; a
+  bi-predicted row half is stored as is by the first list and averaged with the stored half
+  by the second (a flag per slot, row and half), or averaged with the other list's row when
+  both arrive in the same cycle. The two lists' jobs therefore need not run in lockstep.
+- Direct motion is slot 0 with PT 8x8 and the direction of DREF in every quadrant; a list
+  whose four quadrant MVs are equal is read and interpolated once as a 16x16 job.
+
+Sequence per MB (cycle 0 = the cycle ``fv_md_fin`` presents the MB, after its copy and its
+context): cycle 0 registers CQPO and level_idc of the MB's tag and starts ``fv_md_intra`` and
+LR(QP, 1); cycle 1 offers slot 0's MVs to ``fv_md_reach``; its result (cycle 3) makes the
+slots known and starts ``fv_md_fjob`` and, for a usable slot 0, ``fv_md_crq`` (cycle 4); the
+costs see the slots from cycle 5, when ``fv_md_fjob`` and ``fv_md_crq`` no longer show the
+previous MB's completion. Then, each as soon as its inputs are present:
+
+- ``fv_md_satd`` takes the lowest slot whose prediction is complete among the slots that
+  need it (slots 1 and 2; slot 0 in B frames for J(direct) = SATD16 + LR(QP, 1) and for the
+  B_8x8 quadrant costs);
+- ``fv_md_skip`` takes slot 0 once its luma and chroma are complete;
+- ``fv_md_mvp`` takes the plain jobs in the order slot 1, slot 2, P_Skip's 16x16 query
+  (their motion is known at the start), a B_8x8 slot once its SATD and slot 0's are in;
+- ``fv_md_rate`` takes each plain slot once its MVPs and SATD are in (J = SATD16 + LR);
+- ``fv_md_dec`` decides when ``fv_md_intra`` is done, the skip test is done (usable slot 0),
+  every delivered type has its J, P_Skip's MVP is in (P) and J(direct) is in (B).
+
+F's best as FV_MDR: skip and direct kinds carry PT 16x16, PD and SPT zero, REF and MV of slot
+0 per quadrant (REF = FV_REFIDX_NONE and MV 0 for an unused list) and, for P_Skip, MVD[0] =
+SKMV - MVP16; a delivered type carries its PT, the PD of its partitions, REF and MV per
+quadrant and the mvds of ``fv_md_rate`` (B_8x8: PD, REF, MV and mvd of ``fv_md_mvp``); an
+Intra16x16 winner MBK = FV_MBK_I16 (L clears the inter fields). I16M and CIM always carry the
+chosen modes. The record is registered two cycles after the last cost and offered to L; its
+transfer frees ``fv_md_fin`` (``md_fin_done``) and toggles F's FLB half.
+
+FLB. F may take a header only while one of the two FLB halves is free (a count, 2 after reset,
+decremented by each header transfer and incremented by ``md_l_flb_rel``), so that the copy
+of ``fv_md_fin`` (words 0..23) and the intra prediction words of ``fv_md_intra`` (24..47,
+which begin after the copy) always write a half that L no longer reads.
 
 F to L handoff
 --------------
@@ -740,8 +818,9 @@ Schedule. The query is valid in the cycle after the job transfer and held until 
 ``md_nbr_mr_ready`` is high while the sequencer waits for the response. A plain job's result
 event follows the response by one cycle. For a B_8x8 quadrant, from the response: the mvds of
 the used lists (15-bit differences of the sign-extended components), len_se of the four
-components, the bits len_ue(sub_mb_type) = 3 plus the len_se of the used lists, LR(QP, bits)
-(``fv_md_lr``), Jq(search) and Jq(direct) = SATD8 + LR(QP, 1) (saturating), then the choice
+components, the bits len_ue(sub_mb_type) (3 for L0 and L1, 5 for Bi) plus the len_se of the
+used lists, LR(QP, bits) (``fv_md_lr``), Jq(search) and Jq(direct) = SATD8 + LR(QP, 1)
+(saturating), then the choice
 (direct when usable and Jq(direct) <= Jq(search)), which updates quadrant q's REF, MV, PD and
 mvd before the next query is offered: one register stage each, 6 cycles from a response to the
 next query. LR(QP, 1) and LR(QP, 9) are formed at the job transfer by two more ``fv_md_lr``.
@@ -883,8 +962,10 @@ BRD_LAT = 7, chroma read latency R):
      - SATD of slots 0..2 (12 cycles), B_8x8 quadrant decisions (4 x 8), best candidate, FLB
        intra prediction writes (24, overlapped), push to L
 
-The worst-case F time is about 170 cycles with uncontended block reads and R <= 130; P MBs need
-about half. Contention on the block port (rfn, mc and the fill writer share it, doc/refc.rst)
+The worst-case F time of this plan is about 170 cycles with uncontended block reads and R <=
+130; P MBs need about half. F as built has one interpolator per list and holds one MB from its
+header to its push; its measured figures are in `Status`_. Contention on the block port (rfn, mc
+and the fill writer share it, doc/refc.rst)
 and chroma read latency above 130 cycles lengthen F directly; these are the figures the unit
 test must measure. The average over I, P and B frames, not the worst case, is what the
 240-cycle target of doc/architecture.rst constrains, but every stage must hold 200 cycles in
@@ -937,10 +1018,14 @@ until ready; a pop only into an empty slot with a released I4B half; a loop star
 pop of a non-skip MB; loop events only while a slot has its loop pending; slot flags only on a
 slot that holds an MB; a decision only of the oldest slot, after its copy and its loop.
 
-To be added with ``fv_md``: the stream rules on every stream of the unit, per-half ownership of
-the fme to md handoff, one context query per MB in coding order after the scoreboard wait, FIN =
-1 on every context response, block reads only while the MB's lease is held (between its grant
-and its release), one response per read.
+dv/assert/md/fv_md_top_chk.sv, bound to ``fv_md``: known control outputs after reset; every
+output stream (context query, MVP query, ME-final write-back, belt reads, chroma reads, md to
+tq header) holds valid and payload until the transfer; the fme to md handoff (at most two
+halves held, a release only for a half held); exactly one context query per MB, sent only
+after the scoreboard wait of doc/interfaces.rst (Neighbor scoreboard), and FIN = 1 on every
+context response taken; a belt response only for a read outstanding and a chroma beat only for
+a request outstanding (nine beats each); F's FLB free count at most 2. Block reads inside the
+MB's lease are not checked: md has no lease signal (every MV it reads is MC-reachable).
 
 Status
 ------
@@ -991,14 +1076,70 @@ random initial state, multi-camera parameters unless stated):
   the I4M default, the FLB half of the loop's reads (``fv_md_l``); ties to search, the
   sub_mb_type length, the direct REF not applied to the next query (``fv_md_mvp``).
 
-The project has no md unit test yet.
+The project has no md unit test in its test list yet.
 
-Not written: ``fv_md`` (the unit top), ``fv_md_f`` (F control: the job sequencing, the order of
-the MVP jobs and the SATD8 values that ``fv_md_mvp`` takes, the skip-test chroma reads), the
-prediction store, F's FLB writer (the copy of ``fv_md_fin`` and the intra prediction words of
-``fv_md_intra`` on one write port) and the FLB RAM itself, which belongs to ``fv_md`` (read port
-to ``fv_md_l``, write port from F). ``fv_md_mvp`` is written and checked but not yet driven by F
-control. The unit is therefore not at the top level.
+``fv_md`` (with ``fv_md_f``, ``fv_md_fmot``, ``fv_md_fjob``, ``fv_md_brarb``, ``fv_md_pst``,
+``fv_md_crq``, ``fv_md_fcost`` and the FLB RAM) is written, lint-clean (Verilator -Wall with the
+project waivers, and slang, in both shipped configurations) and elaborated by Yosys
+(``read_slang`` and the project's elaboration checks, both configurations). It was checked by
+cycle-level simulations outside the project's test list (Verilator with ``--assert`` and the
+bound checkers of dv/assert/md and of the common cells, random initial state, multi-camera
+parameters) against the reference model: frames encoded by the model (I, P and B, fixed QP 22 to
+35 per frame, a moving procedural source), the bench playing fme (FMB, FMR and FMH from the
+model's motion-search results), nbr (context responses from the model's coding-final data, MVP
+responses from the model's predictor with the query's motion), rfc (block reads from the padded
+reference reconstruction, in order, 7 to 10 cycles), mc (nine beats per chroma request, 20 to
+80 cycles) and tq; every FV_MDR header, every md to tq half (source, and the intra prediction of
+an intra winner) and every FV_NWM record was compared with the model's decision. 23 runs: six
+seeds of five 8x4-MB frames (I P B P B) with the neighbors' and tq's ready high 100, 60 and 30
+percent of cycles and the scoreboard advanced by md's own headers; two seeds of seven 12x8-MB
+frames (ready 80 percent); three seeds with every neighbor coding-final at once. All matched
+(4,704 MBs in all, with every kind md can choose). The sensor-node configuration was linted and
+elaborated, not simulated.
+
+Cycles per MB, from header to header of consecutive MBs of a frame (multi-camera, bench above):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Run
+     - I
+     - P
+     - B
+   * - neighbors final at once, ready 100 %
+     - 181
+     - 191 to 201
+     - 183 to 196
+   * - scoreboard from md's headers, ready 100 %
+     - 195
+     - 201 to 217
+     - 193 to 218
+   * - scoreboard from md's headers, ready 30 %
+     - 196
+     - 225 to 243
+     - 214 to 260
+   * - 12x8 MBs, ready 80 %
+     - 190
+     - 190 to 195
+     - 195 to 201
+
+I MBs are bound by the Intra4x4 loop (181 cycles). P and B MBs are bound by F, which holds one
+MB from its header to its push: the 26-cycle copy, then the prediction jobs of up to three slots
+on one interpolator per list, then the costs. P and B MBs exceed the 200-cycle stage budget on
+average in several runs; the two interpolators per list of the plan and starting the next MB's
+copy while F finishes the current one are the two changes that would bring F below it.
+
+Found and fixed with this bench: ``fv_md_mvp`` counted sub_mb_type 3 (B_Bi_8x8) as 3 bits
+instead of len_ue(3) = 5, so that a B_8x8 quadrant could prefer a bi-predicted search choice
+over direct where the model chose direct; ``fv_md_breg`` kept its region buffers as one array,
+which the synthesis flow refuses (each row is now a register of its own).
+
+Not built: region reuse in ``fv_md_breg`` (every job reads its region).
+
+Timing: ``fv_md`` has not been timed yet. An ORFS synthesis of the unit alone (syn/fv_unit.sdc)
+first stopped at the flow's memory limit (the ``fv_md_breg`` region arrays, fixed above); the
+second run had not finished technology mapping at the end of the work period.
 
 Decisions and open points
 -------------------------

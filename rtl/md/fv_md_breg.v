@@ -146,7 +146,8 @@ module fv_md_breg #(
   // ---------------------------------------------------------------------------------------
   // Region buffers: two, 32 rows x 32 bytes each; state per buffer
   // ---------------------------------------------------------------------------------------
-  reg [REG*8-1:0] md_br_rb_q[0:1][0:REG-1];
+  // Rows are registers of their own (g_buf / g_row), so that synthesis keeps no memory array
+  wire [REG*8-1:0] md_br_rb_w[0:2*REG-1];  // row gr of buffer gb at 32 gb + gr
   reg [1:0] md_br_full_q;  // buffer b holds a complete region of a pending job
   reg [1:0] md_br_busy_q;  // buffer b is assigned to a job (filling, full or streaming)
 
@@ -274,14 +275,16 @@ module fv_md_breg #(
       for (gr = 0; gr < REG; gr = gr + 1) begin : g_row
         localparam integer GJI = gr / FV_RD_BLK;  // block row of region row gr
         localparam [NBS_W-1:0] GJ = GJI[NBS_W-1:0];
+        reg [REG*8-1:0] row_q;
         always @(posedge clk) begin
           if (md_br_filling_q && md_rfc_brd_rvalid && (md_br_fb_q == gb) &&
               (md_br_rs_j == GJ)) begin
-            md_br_rb_q[gb][gr][{
+            row_q[{
               md_br_rs_i, {(BLK_W + 3) {1'b0}}
             } +: FV_RD_BLK*8] <= md_rfc_brd_rdata[(gr%FV_RD_BLK)*FV_RD_BLK*8 +: FV_RD_BLK*8];
           end
         end
+        assign md_br_rb_w[gb*REG+gr] = row_q;
       end
     end
   endgenerate
@@ -334,7 +337,7 @@ module fv_md_breg #(
 
   // Row output: region row oy + i, 21 samples from column ox
   wire [      4:0] md_br_rr = md_br_oy_q[md_br_sbuf_q] + md_br_row_q;
-  wire [REG*8-1:0] md_br_rowbits = md_br_rb_q[md_br_sbuf_q][md_br_rr];
+  wire [REG*8-1:0] md_br_rowbits = md_br_rb_w[{md_br_sbuf_q, md_br_rr}];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -108,10 +108,12 @@ module fv_md_mvp #(
   localparam integer MVC_W = FV_MV_W;  // MV component (quarter-pel, signed)
   localparam integer MVDC_W = FV_MVD_W;  // mvd component (signed)
   localparam integer LSE_W = 5;  // len_se of a component, at most 31
-  localparam integer BITS_W = 9;  // bits of a quadrant, at most 3 + 4 x 31
-  // len_ue of the codes used: sub_mb_type 0 (direct) and 1..3 (search), mb_type 22 (B_8x8)
+  localparam integer BITS_W = 9;  // bits of a quadrant, at most 5 + 4 x 31
+  // len_ue of the codes used: sub_mb_type 0 (direct), 1 and 2 (L0, L1 search), 3 (Bi search),
+  // mb_type 22 (B_8x8)
   localparam [BITS_W-1:0] BITS_SUB_DIRECT = 9'd1;
   localparam [BITS_W-1:0] BITS_SUB_SEARCH = 9'd3;
+  localparam [BITS_W-1:0] BITS_SUB_BI = 9'd5;
   localparam [BITS_W-1:0] BITS_MBT_B8X8 = 9'd9;
 
   // Clock and reset
@@ -384,7 +386,8 @@ module fv_md_mvp #(
       md_mvp_lse_q <= md_mvp_lse_s1;
     end
     if ((md_mvp_st_q == ST_EVAL) && (md_mvp_t_q == T_BITS)) begin
-      md_mvp_bits_q <= BITS_SUB_SEARCH + {4'd0, md_mvp_lse_q[0+:LSE_W]} +
+      md_mvp_bits_q <= ((md_mvp_qpd == FV_PD_BI) ? BITS_SUB_BI : BITS_SUB_SEARCH) +
+          {4'd0, md_mvp_lse_q[0+:LSE_W]} +
           {4'd0, md_mvp_lse_q[LSE_W+:LSE_W]} + {4'd0, md_mvp_lse_q[2*LSE_W+:LSE_W]} +
           {4'd0, md_mvp_lse_q[3*LSE_W+:LSE_W]};
     end

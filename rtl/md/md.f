@@ -30,3 +30,11 @@ rtl/md/fv_md_breg.v
 rtl/md/fv_md_out.v
 rtl/md/fv_md_l.v
 rtl/md/fv_md_mvp.v
+rtl/md/fv_md_brarb.v
+rtl/md/fv_md_pst.v
+rtl/md/fv_md_crq.v
+rtl/md/fv_md_fjob.v
+rtl/md/fv_md_fmot.v
+rtl/md/fv_md_fcost.v
+rtl/md/fv_md_f.v
+rtl/md/fv_md.v

@@ -1,5 +1,5 @@
-// fv_md_bind: binds the mode-decision checkers to every fv_md_i4loop, fv_md_out, fv_md_l and
-// fv_md_mvp instance.
+// fv_md_bind: binds the mode-decision checkers to every fv_md_i4loop, fv_md_out, fv_md_l,
+// fv_md_mvp and fv_md instance.
 bind fv_md_i4loop fv_md_chk #(
   .START_W(6 + 2 + 4 + 16 * 8 + 4 * 8 + 8 + 16 * 8 + 4 * 4 + 4 * 4)
 ) u_fv_md_chk (
@@ -121,4 +121,52 @@ bind fv_md_mvp fv_md_mvp_chk #(
   .md_mvp_res_valid(md_mvp_res_valid),
   .md_mvp_st(md_mvp_st_q),
   .md_mvp_t(md_mvp_t_q)
+);
+
+bind fv_md fv_md_top_chk #(
+  .MBH_W   (FV_MBH_W),
+  .NMQ_W   (FV_NMQ_W),
+  .NWM_W   (FV_NWM_W),
+  .BRQ_W   (FV_BRQ_W),
+  .CRQ_W   (MD_CRQ_W),
+  .MDR_W   (FV_MDR_W),
+  .TAG_N   (FV_TAG_N),
+  .TAG_W   (FV_TAG_W),
+  .POS_W   (FV_POS_W),
+  .TAG_LSB (FV_MBH_TAG_LSB),
+  .DEPV_LSB(FV_MBH_DEPV_LSB),
+  .DEP_LSB (FV_MBH_DEP_LSB)
+) u_fv_md_top_chk (
+  .clk              (clk),
+  .rst_n            (rst_n),
+  .fme_md_hdr_valid (fme_md_hdr_valid),
+  .fme_md_hdr_ready (fme_md_hdr_ready),
+  .fme_md_rel       (fme_md_rel),
+  .nbr_sb_cf_nxt    (nbr_sb_cf_nxt),
+  .md_nbr_cq_valid  (md_nbr_cq_valid),
+  .md_nbr_cq_ready  (md_nbr_cq_ready),
+  .md_nbr_cq_data   (md_nbr_cq_data),
+  .md_nbr_cr_valid  (md_nbr_cr_valid),
+  .md_nbr_cr_ready  (md_nbr_cr_ready),
+  .md_nbr_cr_fin    (md_nbr_cr_data[FV_NCR_FIN_LSB]),
+  .md_nbr_mq_valid  (md_nbr_mq_valid),
+  .md_nbr_mq_ready  (md_nbr_mq_ready),
+  .md_nbr_mq_data   (md_nbr_mq_data),
+  .md_nbr_mr_ready  (md_nbr_mr_ready),
+  .md_nbr_wm_valid  (md_nbr_wm_valid),
+  .md_nbr_wm_ready  (md_nbr_wm_ready),
+  .md_nbr_wm_data   (md_nbr_wm_data),
+  .md_rfc_brd_valid (md_rfc_brd_valid),
+  .md_rfc_brd_ready (md_rfc_brd_ready),
+  .md_rfc_brd_data  (md_rfc_brd_data),
+  .md_rfc_brd_rvalid(md_rfc_brd_rvalid),
+  .md_mc_crd_valid  (md_mc_crd_valid),
+  .md_mc_crd_ready  (md_mc_crd_ready),
+  .md_mc_crd_data   (md_mc_crd_data),
+  .md_mc_crd_rvalid (md_mc_crd_rvalid),
+  .md_tq_wr_en      (md_tq_wr_en),
+  .md_tq_hdr_valid  (md_tq_hdr_valid),
+  .md_tq_hdr_ready  (md_tq_hdr_ready),
+  .md_tq_hdr_data   (md_tq_hdr_data),
+  .md_flb_free      (u_f.md_f_flb_free_q)
 );

@@ -1,0 +1,186 @@
+// fv_md_pst: prediction store of mode decision's F sub-stage (doc/md.rst, Buffers, prediction
+//   store): the luma prediction of the three inter candidate slots (skip or direct, delivered
+//   type 0, delivered type 1) and the chroma prediction of slot 0, in flip-flops.
+// Function: each list's interpolator writes the rows of its jobs in order (a row counter per
+//   list gives the row inside the job); a row covers one or both 8-sample halves of an MB row.
+//   A bi-predicted job's row is stored as is when the other list has not written that half
+//   yet (a flag per slot, row and half remembers it) and as the average (p0 + p1 + 1) >> 1
+//   with the stored half otherwise, or with the other list's row when both arrive in the same
+//   cycle. Chroma rows (8 Cb and 8 Cr samples of one area) write the 4-sample halves of the
+//   quadrants their MV serves, averaged the same way. md_ps_clear empties every flag.
+// Latency: a write is visible on the outputs in the next cycle.
+// Handshakes: valid pulses without back-pressure; md_ps_ydone_* reports each luma row written.
+// Reset: rst_n clears the flags and row counters; the sample registers load with enables.
+module fv_md_pst (
+  // Clock and reset
+  input  wire                clk,                // clock
+  input  wire                rst_n,              // reset, active low, asynchronous
+  // New MB
+  input  wire                md_ps_clear,        // clear the average flags (one cycle)
+  // Luma rows of list l at bit l; sideband {slot[1:0], px2, py2, h16, w16, bi} per list
+  input  wire [         1:0] md_ps_y_valid,      // a row of list l
+  input  wire [   2*128-1:0] md_ps_y_data,       // samples x = 0..15 of the row, list l at [128 l]
+  input  wire [     2*7-1:0] md_ps_y_sb,         // sideband of list l at [7 l +: 7]
+  // Chroma rows (slot 0)
+  input  wire                md_ps_c_valid,      // a chroma row
+  input  wire [         2:0] md_ps_c_row,        // chroma row 0..7
+  input  wire [        63:0] md_ps_c_cb,         // Cb samples x = 0..7
+  input  wire [        63:0] md_ps_c_cr,         // Cr samples x = 0..7
+  input  wire [         3:0] md_ps_c_mask,       // quadrants served by the row's MV
+  input  wire                md_ps_c_bi,         // slot 0 is bi-predicted
+  // Row events
+  output reg  [         1:0] md_ps_ydone_valid,  // a luma row of list l was written
+  output reg  [     2*2-1:0] md_ps_ydone_slot,   // its slot
+  output reg                 md_ps_cdone_valid,  // a chroma row was written
+  // Store contents
+  output wire [3*16*128-1:0] md_ps_luma,         // slot s, row j at [128 (16 s + j) +: 128]
+  output wire [   8*128-1:0] md_ps_chroma        // FV_SRCW words 16..23 of slot 0
+);
+
+  localparam integer NS = 3;  // slots
+  localparam integer NU = NS * 16 * 2;  // luma write units: slot, row, half
+  localparam integer SB_BI = 0;  // sideband fields
+  localparam integer SB_W16 = 1;
+  localparam integer SB_H16 = 2;
+  localparam integer SB_PY2 = 3;
+  localparam integer SB_PX2 = 4;
+  localparam integer SB_SLOT = 5;
+
+  // Per-sample rounded average of two 8-sample halves
+  function automatic [63:0] avg8(input [63:0] a, input [63:0] b);
+    integer k;
+    begin
+      avg8 = 64'd0;
+      // (a + b + 1) >> 1 = (a >> 1) + (b >> 1) + (a[0] | b[0]), without a carry out of 8 bits
+      for (k = 0; k < 8; k = k + 1) begin
+        avg8[8*k+:8] = {1'b0, a[8*k+1+:7]} + {1'b0, b[8*k+1+:7]} + {7'd0, a[8*k] | b[8*k]};
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Row of each list inside its job: a counter per list
+  // ---------------------------------------------------------------------------------------
+  reg  [  3:0] md_ps_cnt_q [0:1];
+  wire [  3:0] md_ps_row   [0:1];  // MB row written by list l
+  wire [  1:0] md_ps_slot  [0:1];
+  wire [  1:0] md_ps_half_m[0:1];  // halves covered
+  wire [127:0] md_ps_hd    [0:1];  // halves aligned: half h at [64 h +: 64]
+  wire [  1:0] md_ps_bi;
+
+  genvar gl;
+  generate
+    for (gl = 0; gl < 2; gl = gl + 1) begin : g_list
+      wire [6:0] sb = md_ps_y_sb[7*gl+:7];
+      wire [3:0] last = sb[SB_H16] ? 4'd15 : 4'd7;
+      assign md_ps_row[gl] = {sb[SB_PY2], 3'd0} + md_ps_cnt_q[gl];
+      assign md_ps_slot[gl] = sb[SB_SLOT+:2];
+      assign md_ps_half_m[gl] = sb[SB_W16] ? 2'b11 : (sb[SB_PX2] ? 2'b10 : 2'b01);
+      assign md_ps_hd[gl] = sb[SB_W16] ? md_ps_y_data[128*gl+:128] : {2{md_ps_y_data[128*gl+:64]}};
+      assign md_ps_bi[gl] = sb[SB_BI];
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          md_ps_cnt_q[gl] <= 4'd0;
+        end else if (md_ps_y_valid[gl]) begin
+          md_ps_cnt_q[gl] <= (md_ps_cnt_q[gl] == last) ? 4'd0 : md_ps_cnt_q[gl] + 4'd1;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      md_ps_ydone_valid <= 2'b00;
+      md_ps_cdone_valid <= 1'b0;
+    end else begin
+      md_ps_ydone_valid <= md_ps_y_valid;
+      md_ps_cdone_valid <= md_ps_c_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    md_ps_ydone_slot <= {md_ps_slot[1], md_ps_slot[0]};
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Luma write units (slot s, row j, half h)
+  // ---------------------------------------------------------------------------------------
+  genvar gu;
+  generate
+    for (gu = 0; gu < NU; gu = gu + 1) begin : g_yu
+      localparam integer US = gu / 32;
+      localparam integer UJ = (gu / 2) % 16;
+      localparam integer UH = gu % 2;
+      reg [63:0] q;
+      reg flag_q;
+      wire        w0 = md_ps_y_valid[0] && (md_ps_slot[0] == US[1:0]) &&
+          (md_ps_row[0] == UJ[3:0]) && md_ps_half_m[0][UH];
+      wire        w1 = md_ps_y_valid[1] && (md_ps_slot[1] == US[1:0]) &&
+          (md_ps_row[1] == UJ[3:0]) && md_ps_half_m[1][UH];
+      wire [63:0] d0 = md_ps_hd[0][64*UH+:64];
+      wire [63:0] d1 = md_ps_hd[1][64*UH+:64];
+      wire [63:0] dn = w0 ? d0 : d1;  // the single writer's half
+      wire bn = w0 ? md_ps_bi[0] : md_ps_bi[1];
+      reg [63:0] wd;
+      always @* begin
+        if (w0 && w1) begin
+          wd = avg8(d0, d1);
+        end else if (bn && flag_q) begin
+          wd = avg8(q, dn);
+        end else begin
+          wd = dn;
+        end
+      end
+      always @(posedge clk) begin
+        if (w0 || w1) begin
+          q <= wd;
+        end
+      end
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          flag_q <= 1'b0;
+        end else if (md_ps_clear) begin
+          flag_q <= 1'b0;
+        end else if ((w0 != w1) && bn) begin
+          flag_q <= !flag_q;
+        end
+      end
+      assign md_ps_luma[64*gu+:64] = q;
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------------------
+  // Chroma write units (row j, half h; Cb and Cr together)
+  // ---------------------------------------------------------------------------------------
+  genvar gc;
+  generate
+    for (gc = 0; gc < 16; gc = gc + 1) begin : g_cu
+      localparam integer CJ = gc / 2;
+      localparam integer CH = gc % 2;
+      localparam integer CQ = 2 * (CJ / 4) + CH;  // quadrant of the unit
+      reg  [63:0] q;  // Cb samples at [31:0], Cr at [63:32]
+      reg         flag_q;
+      wire        w = md_ps_c_valid && (md_ps_c_row == CJ[2:0]) && md_ps_c_mask[CQ];
+      wire [63:0] dn = {md_ps_c_cr[32*CH+:32], md_ps_c_cb[32*CH+:32]};
+      wire [63:0] wd = (md_ps_c_bi && flag_q) ? avg8(q, dn) : dn;
+      always @(posedge clk) begin
+        if (w) begin
+          q <= wd;
+        end
+      end
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          flag_q <= 1'b0;
+        end else if (md_ps_clear) begin
+          flag_q <= 1'b0;
+        end else if (w && md_ps_c_bi) begin
+          flag_q <= !flag_q;
+        end
+      end
+      // FV_SRCW: word 16 + k holds Cb rows 2k (bytes 0..7) and 2k + 1; Cr at word 20 + k
+      assign md_ps_chroma[128*(CJ/2)+64*(CJ%2)+32*CH+:32]     = q[31:0];
+      assign md_ps_chroma[512+128*(CJ/2)+64*(CJ%2)+32*CH+:32] = q[63:32];
+    end
+  endgenerate
+
+endmodule
