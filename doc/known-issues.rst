@@ -74,15 +74,23 @@ Their timing on their own is under missed targets.
 - Refinement: the interval per MB is 35 windows + 20 cycles (P 125, B 160) with the 7-cycle block
   read of doc/refc.rst, not the 2-cycle read that doc/algorithms-me.rst budgets; measured by
   ``fv_rfn_multicam`` and ``fv_rfn_sensor`` (P 125 with three windows, 90 with two, B 160, I 28).
-- md: the unit top ``fv_md``, the F control ``fv_md_f`` (job sequencing, MVP job order,
-  skip-test chroma requests), the prediction store and F's FLB writer are not built;
-  ``fv_md_l`` (F-to-L FIFO, Intra4x4 loop, decision, ``fv_md_out``) and ``fv_md_mvp`` (with the
-  B_8x8 quadrant decisions) are built; these and the other built modules (doc/md.rst, status)
-  were checked against the model or an independent computation on benches outside the suite;
-  no md unit test.
-- md: F's worst case (B, both lists, direct with two MVs, 16x8 and B_8x8 bi-predicted) is about
-  185 cycles with uncontended block reads (an estimate, doc/md.rst); block-port contention or
-  chroma reads over about 130 cycles exceed the 200-cycle budget.
+- md (mode decision; unit tests ``fv_md_multicam``, ``fv_md_multicam_b8bi``, ``fv_md_sensor``):
+  ``fv_md_multicam`` checks 916 MBs of I, P and B frames against the model's decisions and
+  measures 189.4 / 186.0 / 186.2 cycles per I / P / B MB with every neighbour ready.
+- md: a job's 32x32 region (doc/md.rst, belt reads) is read whole while the MC-reachable rule
+  bounds only the window; its last block row (column) can pass the belt's last row (the lease's
+  right edge) by up to 8 pixels, against doc/interfaces.rst: ``fv_md_sensor`` fails
+  (dv/tests.known_fail).
+- md: sensor-node 282 / 274 / 290 cycles per I / P / B MB (``fv_md_sensor``), above the 200-cycle
+  stage budget: F holds one MB from header to push with one interpolator per list, and in
+  rows-in-turn order each context query waits for the previous MB's coding-final write-back.
+- md: F holds one MB from header to push with one interpolator per list; on a bench outside the
+  suite P MBs took 191 to 243 and B MBs 183 to 260 cycles per MB with the scoreboard driven from
+  md's headers and random tq back-pressure (multi-camera), above the 200-cycle budget in several
+  runs; a second interpolator per list and overlapping the next MB's copy are the planned fix.
+- md: not timed on its own (its ORFS synthesis did not finish); region reuse in fv_md_breg is not
+  built; the unit tests cannot check MBs that fall back to I_PCM (they refuse such frames);
+  fv_md has no BRD_LAT parameter, which doc/md.rst (Ports of fv_md) lists.
 - mc: sensor-node MBs with Bi in every quadrant take 193.8 cycles per MB with 100-cycle chroma
   reads (``fv_mc_sensor``; 6 cycles of margin under the 200-cycle stage budget).
 - mc: the unit tests do not exercise FV_MRSP_DROP responses (aborted frames) or belt read

@@ -262,9 +262,9 @@ The hardest units have testbenches of their own; expected values come from the r
      - all 9 Intra4x4 modes and availability combinations, all 16 luma and 64 chroma
        fractions, cost ties, skip pass and fail, B_8x8 direct or searched per quadrant,
        back-pressure on every port
-     - ``fv_md_multicam``, ``fv_md_sensor``
-     - sv
-     - planned
+     - ``fv_md_multicam``, ``fv_md_multicam_b8bi``, ``fv_md_sensor``
+     - cmd
+     - registered
    * - Motion compensation: luma 6-tap and quarter positions, chroma eighth positions with
        picture clamping, Bi average, chroma fetch plan (uniform and per-quadrant regions, 4 KB,
        64- and 128-bit beats), lease release order and timing, prediction handoff ownership, md
