@@ -1076,8 +1076,9 @@ random initial state, multi-camera parameters unless stated):
   the I4M default, the FLB half of the loop's reads (``fv_md_l``); ties to search, the
   sub_mb_type length, the direct REF not applied to the next query (``fv_md_mvp``).
 
-The unit tests ``fv_md_multicam``, ``fv_md_multicam_b8bi`` and ``fv_md_sensor`` (dv/unit/md, written
-from this page) run fv_md against the reference model; doc/known-issues.rst lists their results.
+The unit tests ``fv_md_multicam``, ``fv_md_multicam_b8bi`` and ``fv_md_sensor`` (dv/unit/md,
+written from this page) run fv_md against the reference model; doc/known-issues.rst lists their
+results.
 
 ``fv_md`` (with ``fv_md_f``, ``fv_md_fmot``, ``fv_md_fjob``, ``fv_md_brarb``, ``fv_md_pst``,
 ``fv_md_crq``, ``fv_md_fcost`` and the FLB RAM) is written, lint-clean (Verilator -Wall with the
