@@ -47,7 +47,7 @@ format:
 	$(VERIBLE) --inplace $(HDL_FILES)
 
 test:
-	$(PYTHON) dv/run_tests.py -j $(JOBS) dv/tests.list
+	$(PYTHON) dv/run_tests.py -j $(JOBS) --run-timeout 1200 dv/tests.list
 
 perf:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) dv/tests_perf.list

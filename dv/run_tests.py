@@ -24,6 +24,10 @@ when it exits 0, prints no '%Error', '%Fatal', 'TEST FAILED' or assertion messag
 line of its output (apart from Verilator's own '- ' report lines) is 'TEST PASSED <name>'.
 A build failure, a timeout or a missing file is a failure.
 
+Disk use: once a test has passed, the runner deletes the generated C++ and objects of its build
+(the obj/ and model/ folders in a cmd test's build folder; a shared sv build's obj/ once every
+test of that build has run and passed); a failing test keeps them for debugging.
+
 Known failures: names listed in dv/tests.known_fail (one per line, a reason may follow) still
 run and are reported as KNOWN FAIL, without counting as failures; one that passes is reported.
 The last line printed is 'N passed, N failed'. The exit status is non-zero on any failure and
@@ -34,6 +38,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import shutil
 import signal
 import subprocess
 import sys
@@ -53,6 +58,7 @@ VERILATOR_BUILD = [
     "-Wno-ZERODLY",
 ]
 VERILATOR_RUN = ["+verilator+rand+reset+2"]
+WHOLE_DESIGN_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 FAIL_PATTERNS = re.compile(r"%Error|%Fatal|TEST FAILED|Assertion failed|[Aa]ssertion error")
 
@@ -149,6 +155,32 @@ def judge(test, log_path, code):
 BUILD_LOCKS = {}
 BUILD_RESULTS = {}
 BUILD_GUARD = threading.Lock()
+BUILD_USERS = {}  # shared sv build folder: tests of this run that have not finished
+BUILD_KEEP = set()  # shared sv build folders with a failed test: kept
+
+
+def count_users(tests):
+    """Count the tests of this run that use each shared sv build."""
+    for test in tests:
+        if test.kind == "sv":
+            BUILD_USERS[build_dir(test)] = BUILD_USERS.get(build_dir(test), 0) + 1
+
+
+def release_build(test, passed):
+    """After a test: delete the generated C++ and objects it no longer needs."""
+    if test.kind != "sv":
+        if passed:
+            for sub in ("obj", "model"):
+                shutil.rmtree(os.path.join(test.dir, sub), ignore_errors=True)
+        return
+    bdir = build_dir(test)
+    with BUILD_GUARD:
+        if not passed:
+            BUILD_KEEP.add(bdir)
+        BUILD_USERS[bdir] -= 1
+        last = BUILD_USERS[bdir] == 0 and bdir not in BUILD_KEEP
+    if last:
+        shutil.rmtree(os.path.join(bdir, "obj"), ignore_errors=True)
 
 
 def build_dir(test):
@@ -178,6 +210,9 @@ def build_sv(test, build_timeout):
         if not os.path.exists(os.path.join(ROOT, cfg_list)):
             return f"no design file list {cfg_list}"
         cmd += ["-f", cfg_list, f"+define+FV_CFG_{test.config.upper()}"]
+        # The whole encoder's generated C++ builds in minutes at -O0, where Verilator's default
+        # optimization takes over twenty on two cores; the top-level tests are short runs.
+        cmd += ["-MAKEFLAGS", WHOLE_DESIGN_OPT]
     if not os.path.exists(os.path.join(ROOT, test.filelist)):
         return f"no file list {test.filelist}"
     cmd += ["-f", test.filelist, "--top-module", test.top,
@@ -249,12 +284,14 @@ def main():
     for name in sorted(known - {t.name for t in tests}):
         print(f"NOTE: {name} is in {opts.known_fail} but not in {opts.list}")
 
+    count_users(tests)
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, opts.jobs)) as pool:
         futures = [pool.submit(run_test, t, opts.build_timeout, opts.run_timeout)
                    for t in tests]
         for future in concurrent.futures.as_completed(futures):
             test, reason, seconds = future.result()
+            release_build(test, reason is None)
             expected = test.name in known
             if reason is None and expected:
                 passed += 1

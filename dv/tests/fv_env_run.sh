@@ -9,7 +9,10 @@
 # Run from the repository root (as dv/run_tests.py runs cmd tests):
 #   fv_env_run.sh <test name> <top module> <file list> <seed> [--cover FILE] [plusargs...]
 # FV_TEST_DIR (set by the runner) is the test's build folder; the shared build is in
-# FV_ENV_BUILD (default: _fv_env beside it). Prints "TEST PASSED <name>" last on success.
+# FV_ENV_BUILD (default: _fv_env beside it). FV_ENV_OPT, when set (e.g. -O0), is the C++
+# optimization of the Verilator build: the whole-encoder builds of the encoding tests use -O0,
+# which builds in minutes where the default takes over twenty on two cores. Prints
+# "TEST PASSED <name>" last on success.
 set -u
 name=$1
 top=$2
@@ -40,8 +43,12 @@ obj=$shared/$key
 (
   flock 9
   make -s --no-print-directory -C dv/model lib BUILD_DIR="$shared" -j2 || exit 1
+  optf=""
+  if [ -n "${FV_ENV_OPT:-}" ]; then
+    optf="OPT_FAST=$FV_ENV_OPT OPT_SLOW=$FV_ENV_OPT OPT_GLOBAL=$FV_ENV_OPT"
+  fi
   verilator --binary --timing --assert --x-assign unique --x-initial unique -j 2 \
-    --timescale 1ns/1ps -Wno-ZERODLY --coverage-user \
+    --timescale 1ns/1ps -Wno-ZERODLY --coverage-user ${optf:+-MAKEFLAGS "$optf"} \
     -CFLAGS -std=c++17 -CFLAGS "-I$root/dv/model/include" \
     -f "$flist" "$shared/model/libfvm.a" --top-module "$top" -Mdir "$obj" -o sim \
     > "$obj.build.log" 2>&1 || { tail -n 40 "$obj.build.log"; exit 1; }
