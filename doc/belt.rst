@@ -329,7 +329,10 @@ Leases
 - The fill engine never overwrites a column under lease: the fill rule only admits a slot whose
   column is left of the left bound of every segment with an unreleased MB.
 - Every luma reference read for the MB (coarse, refinement, fractional search and motion
-  compensation) lies in its lease columns and its belt rows.
+  compensation) lies in its lease columns and its belt rows. The one exception is the
+  sensor-node B subsampled read: its four elements cover the three lease columns and the column
+  right of them, which the cache does not read when it lies right of every held lease (it
+  returns zero there; ``doc/refc.rst``, Subsampled store), so no fill can meet it.
 
 Motion compensation and mode decision: every luma prediction read must lie in the MB's lease
 columns and in rows BT .. BT + ROWS - 1 of the list's belt. A motion vector is *usable* exactly

@@ -272,7 +272,9 @@ box rows and so inside the list's belt rows (the belt clamp of doc/algorithms-me
 inside the MB's lease; when the lease is at least NPE columns wide (``2K + 1 >= NPE``: both
 multi-camera frame kinds and sensor-node P) all NPE elements are inside the lease columns.
 Sensor-node B has K = 1, a lease of 3 tile columns and reads of 4 elements: SPX is the
-lease's first column and element 3 lies one column right of the lease (doc/known-issues.rst).
+lease's first column and element 3 lies one column right of the lease; rfc returns that element
+as zero when its column lies right of every held lease, else the belt's data (doc/refc.rst,
+subsampled store).
 
 Response. The response of a request is written ``SRD_LAT`` cycles after its transfer into
 stair slot ``(w >> 2) & 3`` of the requesting step: element k is rotated to position

@@ -409,8 +409,10 @@ elements are consecutive in x (independent banks) with independently chosen rows
 its stair-shaped loads this way (doc/algorithms-me.rst gives the load schedule, doc/belt.rst
 the banking that makes every such request conflict-free: bank by the ring position of the
 tile column, which rfc derives from SPX and the MB's lease). Both B belts share the banks, so a
-request reads one list; ime searches L0, then L1. A request must lie inside the
-MB's lease and the belt's rows.
+request reads one list; ime searches L0, then L1. SPX must lie inside the MB's lease and every
+element's row inside the belt's rows; an element whose column lies outside the cache's live
+columns reads zero (doc/refc.rst, subsampled store), which covers element 3 of the sensor-node
+B reads.
 
 Block reads (refinement regions, mode decision, luma MC):
 

@@ -177,7 +177,14 @@ single context serves all held leases because they always belong to one segment:
 first MB needs FT positions beyond the previous segment's last MB's lease, and 2 FT > NTC in
 every configuration (doc/belt.rst, Group switch), so it is granted only after the previous
 segment's last release. The context holds L (signed tile column, x_b - K), slot(L), z(L), the
-belt tops of the latest grant and its kind.
+belt tops of the latest grant, its kind and H, the rightmost lease column granted in the lease
+segment: at a grant, H becomes MBX + K when the MB's segment number differs from that of the
+previous grant, and max(H, MBX + K) otherwise (one add and one compare, registered at the grant
+edge; reset: H = 0). In the multi-camera wavefront the latest grant is not always the rightmost
+one (a bottom-row MB follows a top-row MB further right), hence the maximum. Every tile column
+L .. H is complete (the entry rule of the grant that set H gives R > H) and live (its position
+lies in [L\ :sub:`pos`, F)), so no fill writes it while it stays in that range. A read sees the
+context of the cycle in which it is transferred; an MB's reads follow its grant.
 
 Fill requester (``fv_rfc_fetch``)
 ---------------------------------
@@ -353,12 +360,25 @@ word row SPY[k] - 2 BTOP[list] and the address; the banks read at the transfer e
 multiplexer after the bank outputs); the requester samples both at edge t + 1. One request per
 cycle, no bank conflict for any request (consecutive columns are in consecutive banks). This
 one-cycle response is what ``fv_ime`` is built for (doc/algorithms-me.rst, Pipeline and cycle
-count). Elements whose column lies outside the MB's lease (possible at sensor-node B, where
-FT = 3 < 4 elements) return unspecified data.
+count).
+
+Elements outside the live columns. In the request cycle the unit also forms SPX - L and H -
+SPX (two subtracts of ``FV_SPX_W`` bits). Element k is read only when its tile column SPX + k
+lies in L .. H, that is -(SPX - L) <= k <= H - SPX; for any other element the read enable of its
+bank (z0 + k) mod ``FV_SUB_BANKS`` is low at edge t, and the element is zero in
+``ime_rfc_srd_rdata`` (a mask registered at edge t with the rotation). An element inside L .. H
+returns the belt's data of its column and word row, also where that column lies outside the
+requesting MB's own lease (it is complete and live). This covers the sensor-node B reads: FT =
+3 < 4 elements and SPX is the lease's first column, so element 3 lies one column right of the
+lease; for the newest lease that column may be the one the fill writer is writing, and the
+element returns zero. Rows are not masked: every element's word row must lie in the list's belt
+rows (doc/interfaces.rst).
 
 Write: see Tile write. A write and a read at the same edge never address the same word: the
-written column is never one a held lease covers (fill rule), and reads address only leased
-columns; the RAM checker asserts it.
+written column lies right of H (at or beyond column R > H) and within NTC positions of
+L\ :sub:`pos` (fill rule), and the banks read only columns L .. H, whose positions differ from
+it by less than NTC <= ``FV_SUB_BANKS`` x ``FV_SUB_COLSETS`` and so have other ring-position
+bits; the RAM checker asserts it.
 
 Averager (``fv_rfc_avg``): stage 1 adds the four pixels of each row (four 10-bit sums), stage 2
 adds the row sums and keeps bits 11:6 of the 12-bit total.
@@ -414,9 +434,11 @@ multiplexers: the column and tile-row subtracts of s2, the slot translation of s
 compare and subtract, then a 5-bit increment and compare), the base, constant-multiply and
 tile-row adds (9 bits) and the bank-word selection (3-bit adds, 2:1 multiplexers) of s4, the
 shifter (16:1 word multiplexers) of s6; in the subsampled read cycle, a 4- or 5-bit z0 add,
-a 16:1 row multiplexer, a 7-bit subtract and add and the flip-flop bank's read multiplexer; in
-the requester, one multiply of a 10-bit by a 9-bit operand per segment between registers. The
-averager splits its 16-input sum over two stages.
+a 16:1 row multiplexer, a 7-bit subtract and add and the flip-flop bank's read multiplexer,
+and beside them the live-column mask (two ``FV_SPX_W``-bit subtracts, a constant add or subtract
+per element, a 16:1 selection per bank read enable); at a grant, the lease column MBX + K and
+its compare with H; in the requester, one multiply of a 10-bit by a 9-bit operand per segment
+between registers. The averager splits its 16-input sum over two stages.
 
 Checker
 -------
@@ -431,8 +453,14 @@ one-hot bank grant; every fill read one 256-byte tile of the FILL client with TA
 ``rfc_sch_fill`` event per read; the lease grant for the pending head (TAG, POS), fewer than 16
 held, releases only with a lease held and in coding order; the fill rule (live positions never
 above the segment kind's NTC); the tile and its place stable until both stores are done, and
-each store's done once per tile. The common-cell checkers (FIFOs, skid buffers, arbiter, RAMs)
-bind to the instances inside the unit.
+each store's done once per tile; per block-read port (``a_brd_rfn_in_belt``,
+``a_brd_md_in_belt``, ``a_brd_mc_in_belt``), every request transferred lies in the live
+columns L .. H and in the belt rows [BTOP, BTOP + TR) of its list, with LIST = 0 in a P frame,
+and every subsampled request's element rows lie in the list's belt rows
+(``a_srd_in_belt_rows``): the rules of doc/interfaces.rst (Belt read ports) as far as the unit
+can see them (it knows the union of the held leases, not the requesting MB), and the bound
+that keeps every bank address inside its bank. The common-cell checkers (FIFOs, skid buffers,
+arbiter, RAMs) bind to the instances inside the unit.
 
 What was run
 ------------
@@ -453,4 +481,10 @@ fill write won the arbitration).
 The unit tests ``fv_rfc_multicam`` and ``fv_rfc_sensor`` (dv/unit/refc), written from this page,
 doc/belt.rst and doc/interfaces.rst, run in ``make test``; with ideal memory they measure 273 (P)
 and 341 (B) cycles per tile column at multi-camera with every tile row in the frame, and 100 and
-199 at sensor-node.
+199 at sensor-node. ``fv_rfc_sensor_srd_partial`` adds sensor-node B subsampled reads that
+cover the 3-column lease with 4 elements (SPX one column left of the lease or at its first
+column); it checks every element inside L .. H against the reference, also those outside the
+MB's own lease, and every other element zero, and requires some of the latter. ``make synth
+SYNTH_TOP=fv_rfc SYNTH_F=rtl/refc/refc.f SYNTH_SDC=syn/fv_unit.sdc`` (multi-camera parameters,
+slow corner, 2 ns) gives a worst setup slack of +296.4 ps, in the bank store's access stage; the
+live-column mask register of the subsampled port has +791.1 ps.

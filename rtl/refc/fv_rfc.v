@@ -186,6 +186,7 @@ module fv_rfc #(
   // ---------------------------------------------------------------- internal nets
   wire [           RFC_SW:0] lse_adv;
   wire [         RFC_CW-1:0] lse_lcol;
+  wire [         RFC_CW-1:0] lse_rcol;
   wire [         RFC_SW-1:0] lse_lslot;
   wire [         RFC_ZW-1:0] lse_lz;
   wire [FV_NLIST*RFC_YW-1:0] lse_btop;
@@ -255,6 +256,7 @@ module fv_rfc #(
     .fch_ring_rst       (fch_ring_rst),
     .lse_adv            (lse_adv),
     .lse_lcol           (lse_lcol),
+    .lse_rcol           (lse_rcol),
     .lse_lslot          (lse_lslot),
     .lse_lz             (lse_lz),
     .lse_btop           (lse_btop),
@@ -464,6 +466,7 @@ module fv_rfc #(
     .ime_rfc_srd_rvalid(ime_rfc_srd_rvalid),
     .ime_rfc_srd_rdata (ime_rfc_srd_rdata),
     .lse_lcol          (lse_lcol),
+    .lse_rcol          (lse_rcol),
     .lse_lz            (lse_lz),
     .lse_btop          (lse_btop),
     .lse_kind_b        (lse_kind_b),

@@ -6,8 +6,8 @@
 //   FV_LEASE_DEPTH leases are held; the granted MB moves to the held queue. A release pops the
 //   held queue: a bottom-row MB moves the left bound one position, the segment's last MB moves
 //   it to the next segment's base (FT positions). lse_adv reports the positions freed.
-//   The read context (left-bound column, slot and ring-position bits, belt tops, kind) serves
-//   the read ports' column translation.
+//   The read context (left-bound column, slot and ring-position bits, belt tops, kind, the
+//   rightmost lease column granted in the segment) serves the read ports.
 // Latency: lease_ready is combinational from registers; a release updates the bound at the
 //   next edge.
 // Handshakes: sch_rfc_mbc and ime_rfc_lease valid/ready (ready from registers only);
@@ -53,6 +53,7 @@ module fv_rfc_lease #(
   fch_ring_rst,
   lse_adv,
   lse_lcol,
+  lse_rcol,
   lse_lslot,
   lse_lz,
   lse_btop,
@@ -133,6 +134,7 @@ module fv_rfc_lease #(
   // Left bound and read context
   output wire [RFC_SW:0] lse_adv;  // ring positions freed this cycle
   output wire [RFC_CW-1:0] lse_lcol;  // left-bound tile column L
+  output wire [RFC_CW-1:0] lse_rcol;  // rightmost lease column H granted in the segment
   output wire [RFC_SW-1:0] lse_lslot;  // its physical slot
   output wire [RFC_ZW-1:0] lse_lz;  // its ring-position bits
   output wire [FV_NLIST*RFC_YW-1:0] lse_btop;  // belt tops of the lease segment
@@ -271,6 +273,12 @@ module fv_rfc_lease #(
   reg [FV_MBX_W:0] lse_xb_q;  // released MBs of the bottom row of the lease segment
   reg [FV_NLIST*RFC_YW-1:0] lse_btop_q;  // belt tops of the segment of the latest grant
   reg lse_kb_q;  // its kind
+  reg [RFC_CW-1:0] lse_rcol_q;  // largest MBX + K granted in the lease segment
+  reg [3:0] lse_gseq_q;  // segment number of the latest grant
+  // Last lease column of the head (a narrow add); in the wavefront a later grant can lie left
+  // of an earlier one of the same segment, so H keeps the maximum
+  wire [RFC_CW-1:0] pq_rcol = {{(RFC_CW - FV_MBX_W) {1'b0}}, pq_mbx} + (pq_kb ? B_KC : P_KC);
+  wire pq_rnew = (pq_seq != lse_gseq_q) || (pq_rcol > lse_rcol_q);
   wire [RFC_SW:0] slot_sum = {1'b0, lse_lslot_q} + rel_adv;
   wire [RFC_SW:0] slot_wrap = (slot_sum >= rel_ntc) ? slot_sum - rel_ntc : slot_sum;
 
@@ -281,6 +289,8 @@ module fv_rfc_lease #(
       lse_xb_q    <= {(FV_MBX_W + 1) {1'b0}};
       lse_btop_q  <= {(FV_NLIST * RFC_YW) {1'b0}};
       lse_kb_q    <= 1'b0;
+      lse_rcol_q  <= {RFC_CW{1'b0}};
+      lse_gseq_q  <= 4'd15;
     end else begin
       if (fch_ring_rst) begin
         lse_lslot_q <= {RFC_SW{1'b0}};
@@ -295,12 +305,17 @@ module fv_rfc_lease #(
       if (lse_grant) begin
         lse_btop_q <= pq_data[PE_TOP_LSB+:FV_NLIST*RFC_YW];
         lse_kb_q   <= pq_kb;
+        lse_gseq_q <= pq_seq;
+      end
+      if (lse_grant && pq_rnew) begin
+        lse_rcol_q <= pq_rcol;
       end
     end
   end
 
   assign lse_adv    = rel_adv;
   assign lse_lcol   = {{(RFC_CW - FV_MBX_W - 1) {1'b0}}, lse_xb_q} - (lse_kb_q ? B_KC : P_KC);
+  assign lse_rcol   = lse_rcol_q;
   assign lse_lslot  = lse_lslot_q;
   assign lse_lz     = lse_lz_q;
   assign lse_btop   = lse_btop_q;

@@ -6,7 +6,9 @@
 //   z / FV_SUB_BANKS. A read of FV_SRD_PARTS consecutive tile columns from SPX (element k at
 //   word row SPY[k] - 2 BTOP) maps SPX to ring-position bits from the left bound of the lease
 //   segment (z0 = z(L) + SPX - L), sends element k to bank (z0 + k) mod FV_SUB_BANKS (a
-//   rotation, never a bank conflict) and rotates the words back into element order.
+//   rotation, never a bank conflict) and rotates the words back into element order. An
+//   element outside the live columns L .. H (H: rightmost lease column granted) is not read
+//   and is zero.
 // Latency: a read transferred at edge t gives its rvalid pulse and data in the cycle after
 //   edge t (bank addresses are formed in the request cycle). Tile write: the upper word is
 //   written at the third edge after fil_tw_valid rises, the lower word and sub_tw_done at the
@@ -47,6 +49,7 @@ module fv_rfc_sub #(
   ime_rfc_srd_rvalid,
   ime_rfc_srd_rdata,
   lse_lcol,
+  lse_rcol,
   lse_lz,
   lse_btop,
   lse_kind_b,
@@ -120,6 +123,7 @@ module fv_rfc_sub #(
   output wire [FV_SRD_W-1:0] ime_rfc_srd_rdata;  // element k at [48 k +: 48]
   // Read context of the lease segment
   input wire [RFC_CW-1:0] lse_lcol;  // left-bound tile column L
+  input wire [RFC_CW-1:0] lse_rcol;  // rightmost lease column H granted in the segment
   input wire [RFC_ZW-1:0] lse_lz;  // its ring-position bits
   input wire [FV_NLIST*RFC_YW-1:0] lse_btop;  // belt tops
   input wire lse_kind_b;  // B frame
@@ -208,8 +212,14 @@ module fv_rfc_sub #(
   wire [RFC_ZW-1:0] rd_z0 = lse_lz + rd_spx[RFC_ZW-1:0] - lse_lcol[RFC_ZW-1:0];
   wire [AW-1:0] rd_base = (lse_kind_b && rd_list) ? L1_BASE : {AW{1'b0}};
   wire [AW-1:0] rd_btop2 = {rd_btop[AW-2:0], 1'b0};  // 2 BTOP: word rows of BT
+  // Elements outside the live columns L .. H are not read and return zero: element k is read
+  // when -(SPX - L) <= k <= H - SPX
+  wire [RFC_CW-1:0] rd_dl = rd_spx - lse_lcol;  // SPX - L, signed
+  wire [RFC_CW-1:0] rd_dh = lse_rcol - rd_spx;  // H - SPX, signed
+  wire [NS-1:0] rd_on;  // element k is read
   reg rd_v_q;  // response in this cycle
   reg [LS-1:0] rd_rot_q;  // z0 mod BANKS of the response
+  reg [NS-1:0] rd_on_q;  // elements of the response that were read
   wire [WW-1:0] sub_rd[0:NS-1];  // read data per bank
 
   always @(posedge clk or negedge rst_n) begin
@@ -223,6 +233,7 @@ module fv_rfc_sub #(
   always @(posedge clk) begin
     if (rd_fire) begin
       rd_rot_q <= rd_z0[LS-1:0];
+      rd_on_q  <= rd_on;
     end
   end
 
@@ -231,7 +242,11 @@ module fv_rfc_sub #(
   genvar gk;
   generate
     for (gk = 0; gk < NS; gk = gk + 1) begin : g_spy
+      localparam [RFC_CW-1:0] KC = gk[RFC_CW-1:0];
+      wire [RFC_CW-1:0] dlk = rd_dl + KC;  // SPX + k - L
+      wire [RFC_CW-1:0] dhk = rd_dh - KC;  // H - (SPX + k)
       assign rd_spy[gk] = ime_rfc_srd_data[FV_SRQ_SPY_LSB+gk*SYW+:SYW];
+      assign rd_on[gk]  = !dlk[RFC_CW-1] && !dhk[RFC_CW-1];
     end
   endgenerate
 
@@ -256,7 +271,7 @@ module fv_rfc_sub #(
         .wr_en  (wr_cyc && (wr_bank == gb[LS-1:0])),
         .wr_addr(wr_addr),
         .wr_data(wr_data),
-        .rd_en  (rd_fire),
+        .rd_en  (rd_fire && rd_on[kk]),
         .rd_addr(addr),
         .rd_data(rdata)
       );
@@ -270,7 +285,7 @@ module fv_rfc_sub #(
   generate
     for (ge = 0; ge < NS; ge = ge + 1) begin : g_elem
       wire [LS-1:0] eb = rd_rot_q + ge[LS-1:0];
-      assign ime_rfc_srd_rdata[WW*ge+:WW] = sub_rd[eb];
+      assign ime_rfc_srd_rdata[WW*ge+:WW] = rd_on_q[ge] ? sub_rd[eb] : {WW{1'b0}};
     end
   endgenerate
 
@@ -279,7 +294,6 @@ module fv_rfc_sub #(
 
   // The averagers' valid outputs are implied by the write sequence; high tile-top bits of
   // the belt top do not reach the word row
-  wire sub_unused = &{1'b0, avg_ov, rd_btop[RFC_YW-1:AW-1], rd_spx[FV_SPX_W-1:RFC_ZW],
-                      lse_lcol[RFC_CW-1:RFC_ZW]};
+  wire sub_unused = &{1'b0, avg_ov, rd_btop[RFC_YW-1:AW-1]};
 
 endmodule

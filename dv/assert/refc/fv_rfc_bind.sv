@@ -24,7 +24,19 @@ bind fv_rfc fv_rfc_chk #(
   .TRW     (RFC_TRW),
   .ZW      (RFC_ZW),
   .LDW     (RFC_LDW),
-  .LDEPTH  (FV_LEASE_DEPTH)
+  .LDEPTH  (FV_LEASE_DEPTH),
+  .CW      (RFC_CW),
+  .YW      (RFC_YW),
+  .P_TR    (FV_BELT_P_TR),
+  .B_TR    (FV_BELT_B_TR),
+  .D       (FV_BELT_BANK_DIM),
+  .PX_LSB  (FV_BRQ_PX_LSB),
+  .PX_W    (FV_BRQ_PX_W),
+  .PY_LSB  (FV_BRQ_PY_LSB),
+  .PY_W    (FV_BRQ_PY_W),
+  .SPY_LSB (FV_SRQ_SPY_LSB),
+  .SPY_W   (FV_SRQ_SPY_W),
+  .NSRD    (FV_SRD_PARTS)
 ) u_fv_rfc_chk (
   .clk                (clk),
   .rst_n              (rst_n),
@@ -73,5 +85,9 @@ bind fv_rfc fv_rfc_chk #(
   .fil_tw_tr          (fil_tw_tr),
   .fil_tw_tile        (fil_tw_tile),
   .bnk_tw_done        (bnk_tw_done),
-  .sub_tw_done        (sub_tw_done)
+  .sub_tw_done        (sub_tw_done),
+  .lse_lcol           (lse_lcol),
+  .lse_rcol           (lse_rcol),
+  .lse_btop           (lse_btop),
+  .lse_kind_b         (lse_kind_b)
 );

@@ -4,7 +4,10 @@
 // block responses only for requests taken; fill reads of one 256-byte tile with r_last on the
 // final beat; leases granted to the oldest pending MB command and released in coding order; the
 // fill rule (admitted positions never beyond the ring); the tile-write hold rule between the
-// fill writer and the two stores; one-hot bank arbitration.
+// fill writer and the two stores; one-hot bank arbitration; every block read inside the live
+// columns L .. H and the list's belt rows, per port, and every subsampled element row inside
+// the list's belt rows (doc/interfaces.rst, Belt read ports), which keep the bank addresses
+// inside the banks.
 module fv_rfc_chk #(
   parameter int             MBH_W    = 8,
   parameter int             GRP_W    = 8,
@@ -30,7 +33,19 @@ module fv_rfc_chk #(
   parameter int             TRW      = 4,    // belt tile-row width
   parameter int             ZW       = 5,    // FV_SUB_POS_W
   parameter int             LDW      = 5,    // held-lease count width
-  parameter int             LDEPTH   = 16    // FV_LEASE_DEPTH
+  parameter int             LDEPTH   = 16,   // FV_LEASE_DEPTH
+  parameter int             CW       = 10,   // FV_SPX_W: signed tile column
+  parameter int             YW       = 9,    // FV_BTOP_W: signed belt top, tile rows
+  parameter int             P_TR     = 16,   // FV_BELT_P_TR
+  parameter int             B_TR     = 10,   // FV_BELT_B_TR
+  parameter int             D        = 4,    // FV_BELT_BANK_DIM: partitions per block side
+  parameter int             PX_LSB   = 1,    // FV_BRQ_PX_LSB
+  parameter int             PX_W     = 12,   // FV_BRQ_PX_W
+  parameter int             PY_LSB   = 13,   // FV_BRQ_PY_LSB
+  parameter int             PY_W     = 11,   // FV_BRQ_PY_W
+  parameter int             SPY_LSB  = 11,   // FV_SRQ_SPY_LSB
+  parameter int             SPY_W    = 10,   // FV_SRQ_SPY_W
+  parameter int             NSRD     = 16    // FV_SRD_PARTS
 ) (
   input logic                   clk,
   input logic                   rst_n,
@@ -85,7 +100,12 @@ module fv_rfc_chk #(
   input logic [        TRW-1:0] fil_tw_tr,
   input logic [         2047:0] fil_tw_tile,
   input logic                   bnk_tw_done,
-  input logic                   sub_tw_done
+  input logic                   sub_tw_done,
+  // Read context
+  input logic [         CW-1:0] lse_lcol,             // left-bound tile column L
+  input logic [         CW-1:0] lse_rcol,             // rightmost lease column H granted
+  input logic [       2*YW-1:0] lse_btop,             // belt tops of the lease segment
+  input logic                   lse_kind_b            // lease segment is a B frame
 );
 
   wire        ls_fire = ime_rfc_lease_valid && ime_rfc_lease_ready;
@@ -265,5 +285,75 @@ module fv_rfc_chk #(
   assert property (bnk_tw_done |-> fil_tw_valid && !bdone_q);
   a_tw_sdone :
   assert property (sub_tw_done |-> fil_tw_valid && !sdone_q);
+
+  // Block and subsampled reads inside the belt (doc/interfaces.rst: every read lies inside the
+  // requesting MB's lease and the belt's rows). The unit knows the union of the held leases,
+  // the live columns L .. H, and the belt tops of the lease segment; a read outside them would
+  // address a column or tile row the bank mapping does not hold (an address out of range or a
+  // slot of another column). The context at the request's transfer is the one its pipeline
+  // uses: the requesting MB holds its lease until its reads have returned.
+  function automatic bit blk_ok(logic [BRQ_W-1:0] q);
+    int l = int'(q[0]);
+    int px = int'($signed(q[PX_LSB+:PX_W]));
+    int py = int'($signed(q[PY_LSB+:PY_W]));
+    int lc = int'($signed(lse_lcol));
+    int hc = int'($signed(lse_rcol));
+    int bt = int'($signed(lse_btop[l*YW+:YW]));
+    int tr = lse_kind_b ? B_TR : P_TR;
+    if (l != 0 && !lse_kind_b) return 1'b0;
+    return ((px >>> 2) >= lc) && (((px + D - 1) >>> 2) <= hc) && ((py >>> 2) >= bt) &&
+      (((py + D - 1) >>> 2) <= bt + tr - 1);
+  endfunction
+
+  function automatic bit srd_rows_ok(logic [SRQ_W-1:0] q);
+    int l = int'(q[0]);
+    int bt = int'($signed(lse_btop[l*YW+:YW]));
+    int tr = lse_kind_b ? B_TR : P_TR;
+    if (l != 0 && !lse_kind_b) return 1'b0;
+    for (int k = 0; k < NSRD; k++) begin
+      int y = int'($signed(q[SPY_LSB+k*SPY_W+:SPY_W]));
+      if (y < 2 * bt || y > 2 * (bt + tr) - 1) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic string blk_text(logic [BRQ_W-1:0] q);
+    int    l = int'(q[0]);
+    int    px = int'($signed(q[PX_LSB+:PX_W]));
+    int    py = int'($signed(q[PY_LSB+:PY_W]));
+    int    lc = int'($signed(lse_lcol));
+    int    hc = int'($signed(lse_rcol));
+    int    bt = int'($signed(lse_btop[l*YW+:YW]));
+    string k = lse_kind_b ? "B" : "P";
+    return $sformatf(
+      "L%0d PX %0d PY %0d outside columns %0d .. %0d or tile rows from %0d (%s)",
+      l,
+      px,
+      py,
+      lc,
+      hc,
+      bt,
+      k
+    );
+  endfunction
+
+  function automatic string srd_text();
+    int b0 = int'($signed(lse_btop[0+:YW]));
+    int b1 = int'($signed(lse_btop[YW+:YW]));
+    return $sformatf("outside the belt rows (belt tops %0d, %0d tile rows)", b0, b1);
+  endfunction
+
+  a_brd_rfn_in_belt :
+  assert property (brd_fire[0] |-> blk_ok(rfn_brd_data))
+  else $error("rfn block read %s", blk_text(rfn_brd_data));
+  a_brd_md_in_belt :
+  assert property (brd_fire[1] |-> blk_ok(md_brd_data))
+  else $error("md block read %s", blk_text(md_brd_data));
+  a_brd_mc_in_belt :
+  assert property (brd_fire[2] |-> blk_ok(mc_brd_data))
+  else $error("mc block read %s", blk_text(mc_brd_data));
+  a_srd_in_belt_rows :
+  assert property (srd_fire |-> srd_rows_ok(ime_rfc_srd_data))
+  else $error("subsampled read %s", srd_text());
 
 endmodule

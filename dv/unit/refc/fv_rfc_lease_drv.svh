@@ -28,6 +28,10 @@ class fv_rfc_lease_drv;
   int n_rel;
   int max_held;
   int n_rd_old;  // reads of a segment whose successor fills
+  // Read context (doc/refc.rst, Read context): segment of the latest grant and the rightmost
+  // lease column H granted in it
+  fv_rfc_seg ctx_seg;
+  int ctx_h;
 
   function new(virtual fv_rfc_if vif);
     this.vif = vif;
@@ -51,6 +55,8 @@ class fv_rfc_lease_drv;
     held.delete();
     acq_on   = 1'b0;
     acq_wait = -1;
+    ctx_seg  = null;
+    ctx_h    = 0;
     for (int p = 0; p < 3; p++) bport[p].flush();
     sport.flush();
     vif.lease_valid <= 1'b0;
@@ -99,6 +105,8 @@ class fv_rfc_lease_drv;
                           " were fetched"
                           ));
     end
+    if (mb.seg != ctx_seg || mb.mbx + k > ctx_h) ctx_h = mb.mbx + k;
+    ctx_seg      = mb.seg;
     mb.granted   = 1'b1;
     mb.grant_cyc = cyc;
     mb.rel_cyc   = cyc + longint'($urandom_range(hold_min, hold_max));
@@ -155,10 +163,10 @@ class fv_rfc_lease_drv;
       int       hi = mb.mbx + k - FV_SRD_PARTS + 1;
       int       spy                                           [FV_SRD_PARTS];
       int       spx;
-      // Fewer lease columns than elements (sensor-node B): doc/interfaces.rst requires every
-      // request inside the lease, which no request can be; doc/refc.rst lets the elements
-      // outside the lease return unspecified data. Such requests (covering the lease) are
-      // issued only with +srd_partial.
+      // Fewer lease columns than elements (sensor-node B): no request lies wholly inside the
+      // lease; doc/refc.rst reads the elements inside the live columns L .. H and returns
+      // zero for the others. Such requests (covering the lease) are issued only with
+      // +srd_partial.
       if (hi < lo) begin
         if (!srd_partial) return;
         hi = lo;
@@ -176,6 +184,11 @@ class fv_rfc_lease_drv;
   task drive(longint cyc);
     logic [2:0]               valid;
     logic [2:0][FV_BRQ_W-1:0] data;
+    // Context of this cycle: a release driven now moves L at the edge that ends it
+    if (ctx_seg != null) begin
+      sport.ctx_l = ctx_seg.xb - GEO_K[ctx_seg.kb];
+      sport.ctx_h = ctx_h;
+    end
     // Acquire: the oldest MB without a lease, after a random delay
     if (!acq_on && unleased.size() != 0) begin
       if (acq_wait < 0) begin

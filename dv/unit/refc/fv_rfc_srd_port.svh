@@ -2,25 +2,33 @@
 // ports): drives the requests the lease driver issues and checks every response: ready
 // constant high, rvalid exactly in the cycle after the request's transfer edge (doc/refc.rst,
 // Subsampled store), element k the 4 x 2 subsampled pixels of tile column SPX + k and word
-// row SPY[k], each the 4x4 average of the padded reference (doc/algorithms-me.rst); elements
-// outside the MB's lease are not checked (unspecified); aborted frames as
-// fv_rfc_seg::expect_col states.
+// row SPY[k], each the 4x4 average of the padded reference (doc/algorithms-me.rst), for every
+// element whose column lies in the live columns L .. H of the request's cycle (doc/refc.rst,
+// Read context), also outside the MB's own lease; every other element zero (not read);
+// aborted frames as fv_rfc_seg::expect_col states.
 class fv_rfc_srd_port;
   virtual fv_rfc_if vif;
-  bit               req_new;
-  bit               req_on;
-  fv_rfc_mb         req_mb;
-  int               req_list;
-  int               req_spx;
-  int               req_spy                     [FV_SRD_PARTS];
+  bit req_new;
+  bit req_on;
+  fv_rfc_mb req_mb;
+  int req_list;
+  int req_spx;
+  int req_spy[FV_SRD_PARTS];
   // Requests taken, answered in the next cycle
-  fv_rfc_mb         out_mb                      [           $];
-  int               out_list                    [           $];
-  int               out_spx                     [           $];
-  int               out_spy                     [           $];  // FV_SRD_PARTS rows per request
-  longint           out_t                       [           $];
-  int               n_rd;
-  int               n_elem;  // elements checked
+  fv_rfc_mb out_mb[$];
+  int out_list[$];
+  int out_spx[$];
+  int out_spy[$];  // FV_SRD_PARTS rows per request
+  longint out_t[$];
+  int out_l[$];  // L of the request's cycle
+  int out_h[$];  // H of the request's cycle
+  // Read context of the cycle being driven, set by the lease driver
+  int ctx_l;
+  int ctx_h;
+  int n_rd;
+  int n_elem;  // elements checked
+  int n_zero;  // elements outside L .. H, checked zero
+  int n_out;  // elements in L .. H outside the MB's lease, checked
 
   function new(virtual fv_rfc_if vif);
     this.vif = vif;
@@ -34,6 +42,8 @@ class fv_rfc_srd_port;
     out_spx.delete();
     out_spy.delete();
     out_t.delete();
+    out_l.delete();
+    out_h.delete();
   endfunction
 
   function bit idle();
@@ -54,6 +64,8 @@ class fv_rfc_srd_port;
     fv_rfc_mb                mb = out_mb.pop_front();
     int                      req_list = out_list.pop_front();
     int                      req_spx = out_spx.pop_front();
+    int                      lc = out_l.pop_front();
+    int                      hc = out_h.pop_front();
     int                      req_spy                                     [FV_SRD_PARTS];
     int                      k = mb.pic.ft == FT_B ? GEO_K[1] : GEO_K[0];
     for (int e = 0; e < FV_SRD_PARTS; e++) req_spy[e] = out_spy.pop_front();
@@ -61,7 +73,25 @@ class fv_rfc_srd_port;
     n_rd++;
     for (int e = 0; e < FV_SRD_PARTS; e++) begin
       int c = req_spx + e;
-      if (c < mb.mbx - k || c > mb.mbx + k) continue;
+      if (c < lc || c > hc) begin
+        if (d[FV_SPART_W*e+:FV_SPART_W] != '0) begin
+          fv_ut_report::error($sformatf(
+                              "subsampled read L%0d SPX %0d element %0d of %s: %s %0d .. %0d %s",
+                              req_list,
+                              req_spx,
+                              e,
+                              mb.name(),
+                              "column outside the live columns",
+                              lc,
+                              hc,
+                              "not zero"
+                              ));
+          return;
+        end
+        n_zero++;
+        continue;
+      end
+      if (c < mb.mbx - k || c > mb.mbx + k) n_out++;
       n_elem++;
       for (int j = 0; j < 2; j++) begin
         for (int i = 0; i < 4; i++) begin
@@ -111,6 +141,8 @@ class fv_rfc_srd_port;
       out_spx.push_back(req_spx);
       for (int e = 0; e < FV_SRD_PARTS; e++) out_spy.push_back(req_spy[e]);
       out_t.push_back(cyc);
+      out_l.push_back(ctx_l);
+      out_h.push_back(ctx_h);
       req_on = 1'b0;
     end
   endtask

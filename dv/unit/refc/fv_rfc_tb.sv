@@ -10,7 +10,8 @@
 // (first beat of column 1 to first beat of the last column) against the column budget.
 // Every read is checked against the testbench's padded reference frames, every fill read
 // against the fill order; rfc_idle must rise after each phase. +srd_partial: subsampled reads
-// of sensor-node B leases partly outside the lease. Cycle watchdog.
+// of sensor-node B leases partly outside the lease (elements outside the live columns must
+// read zero, and some must occur). Cycle watchdog.
 module fv_rfc_tb;
   import fv_ut_pkg::*;
   import fv_rfc_ut_pkg::*;
@@ -431,6 +432,9 @@ module fv_rfc_tb;
       end
     end
     if (lsd.sport.n_rd == 0) fv_ut_report::error("no subsampled read");
+    if (lsd.srd_partial && lsd.sport.n_zero == 0) begin
+      fv_ut_report::error("+srd_partial: no subsampled element outside the live columns");
+    end
     summary = $sformatf(
       "%s: %0d leases (at most %0d held), %0d fill reads",
       CFG_NAME,
@@ -449,9 +453,18 @@ module fv_rfc_tb;
     summary = {
       summary,
       $sformatf(
-        ", %0d subsampled reads (%0d elements checked), %0d reads of a segment %s",
+        ", %0d subsampled reads (%0d elements checked, %0d of them outside their MB's %s",
         lsd.sport.n_rd,
         lsd.sport.n_elem,
+        lsd.sport.n_out,
+        "lease"
+      )
+    };
+    summary = {
+      summary,
+      $sformatf(
+        ", %0d outside the live columns checked zero), %0d reads of a segment %s",
+        lsd.sport.n_zero,
         lsd.n_rd_old,
         "while the next one fills"
       )
