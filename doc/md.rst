@@ -38,7 +38,16 @@ md is two sub-stages in series, each holding one MB:
 F of MB p + 1 runs while L of MB p runs. The split is what makes the budget: the Intra4x4 loop
 alone takes 188 cycles (`L: Intra4x4 loop`_) and depends only on the context response, so it
 cannot share a 200-cycle slot with the inter prediction work of the same MB, which also waits
-for the context response (the skip and direct MVs and the MV predictors come from it).
+for the context response (the skip and direct MVs and the MV predictors come from it). L
+therefore starts an MB's loop when F starts the MB (the context is then present), not when F
+has finished it: the loop and F's candidate work of the same MB run side by side, and L
+decides when both are done. This matters most where the context of an MB waits for the
+previous MB: in the rows-in-turn order of the sensor-node configuration (doc/architecture.rst)
+the left neighbour is the previous MB in coding order, so its coding-final write-back, and with
+it the context, comes only after md's header of that MB; the time per MB there is the chain
+context response, loop, decision, header, reconstruction's coding-final write-back, scoreboard,
+context query and response, and md keeps its own part of it to the loop plus a few cycles
+(`Cycle budget`_).
 
 ::
 
@@ -60,7 +69,7 @@ for the context response (the skip and direct MVs and the MV predictors come fro
    nbr mq/mr <-----> |   fv_md_fcost fv_md_satd, fv_md_skip, fv_md_mvp, |
                      |     fv_md_rate, fv_md_lr, fv_md_dec              |
                      +--------------------------------------------------+
-                              | F-to-L record (2 entries) + FLB RAM 2x48
+                              | loop start, result FIFO (2 entries), FLB RAM 2x48
                               v
                      +--------------------------------------------------+
                      | L: fv_md_l (control)                             |
@@ -84,7 +93,7 @@ Modules
      - Function
    * - ``fv_md``
      - see `Cycle budget`_
-     - unit top: fme to md buffers, F, the F to L record and buffer, L, frame-parameter table
+     - unit top: fme to md buffers, F, the F to L transfers and buffer, L, frame-parameter table
        lookups, the ports of doc/interfaces.rst
    * - ``fv_md_lr``
      - 1
@@ -103,7 +112,7 @@ Modules
      - J4(m) = SATD4 + LR(1 or 4) with the mask; pairwise compares (stage 1), one-hot winner,
        prediction and residual selection for ``fv_tq_blk4`` (stage 2)
    * - ``fv_md_i4loop``
-     - 188 per MB, one MB every 181 cycles
+     - 188 per MB (with no wait for the context in cycle 5), one MB every 181 cycles
      - the serial Intra4x4 loop: block schedule, neighbor line registers with reconstructed-edge
        forwarding, predIntra4x4PredMode, nine ``fv_md_satd4``, ``fv_md_i4cmp``,
        ``fv_tq_blk4``, J_I4 accumulation, coded modes I4C, chosen prediction strips
@@ -124,7 +133,7 @@ Modules
      - 2
      - F: MC-reachable test of the eight MVs of a derived candidate (P_Skip or direct)
    * - ``fv_md_breg``
-     - BRD_LAT + NB + 1 to the first row
+     - BRD_LAT + NX NY + 1 to the first row
      - F: belt block reads of the prediction jobs of one interpolator, its two region buffers
        and the window-row stream (one 21-sample row a cycle)
    * - ``fv_md_interp``
@@ -165,7 +174,8 @@ Modules
    * - ``fv_md_f``
      - one MB at a time, `F as built`_
      - F control: entry (``fv_md_fin``), MB start, frame-table fields, slot-0 reachability,
-       the FLB write port and the FLB half count, F's best as an FV_MDR record, the push to L
+       the FLB write port and the FLB half count, the loop start, F's best as an FV_MDR record,
+       the push to L
    * - ``fv_md_fmot``
      - 0
      - F: motion of the three slots (PT, PD and MV per partition, REF and MV per quadrant),
@@ -192,8 +202,9 @@ Modules
        decision without Intra4x4 (``fv_md_satd``, ``fv_md_skip``, ``fv_md_mvp``,
        ``fv_md_rate``, ``fv_md_lr``, ``fv_md_dec``)
    * - ``fv_md_l``
-     - pop to decision 189
-     - L: the F to L record FIFO (``fv_fifo_sync``, two entries), two decision slots,
+     - loop start to decision 189 (no context wait)
+     - L: the loop-start port and the result FIFO (``fv_fifo_sync``, two entries), two
+       decision slots,
        ``fv_md_i4loop``, the comparison J_I4 < BJ, the final FV_MDR and FV_NWM records,
        ``fv_md_out``; `L sub-stage as built`_
    * - ``fv_md_dec``
@@ -203,9 +214,11 @@ Modules
        candidate winning only when strictly lower: pairwise compares (stage 1), one-hot winner
        (stage 2); F uses it without Intra4x4 for its best
    * - ``fv_md_out``
-     - 1 word a cycle; header 27 after an intra decision, 2 after any other
-     - L: md to tq writes (source, prediction), the FV_MDR header, the FV_NWM write-back,
-       the Intra4x4 prediction buffer I4B; `L sub-stage as built`_
+     - 1 word a cycle; header 1 after a decision with nothing left to copy (inter, skip, an
+       intra MB copied early), up to 27 after a full prediction copy
+     - L: md to tq writes (source, prediction groups, early copies of intra-certain MBs), the
+       FV_MDR header, the FV_NWM write-back, the Intra4x4 prediction buffer I4B; `L sub-stage
+       as built`_
 
 Build state of this page: see `Status`_.
 
@@ -314,10 +327,11 @@ Buffers
      - 24 x 128 flip-flops, enable per word
      - the MB's source for every SATD of F and the skip test (read 64 samples a cycle)
    * - region buffers (per ``fv_md_breg``)
-     - 2 regions x 32 rows x 256 bits, flip-flops (a block response writes its FV_RD_BLK rows
-       in one cycle; a window row is read in one cycle)
-     - a 32x32 partition-aligned luma region per prediction job; two, so that the reads of the
-       next job overlap the streaming of the current one. 16 Kbit per instance, two instances
+     - 2 regions x 24 rows x 192 bits, flip-flops in 8-sample chunks (a block response writes
+       the chunks it covers in one cycle; a window row is read in one cycle)
+     - the partition cover of a prediction job's window (at most 24 x 24 samples, `F:
+       candidates`_, Belt reads); two, so that the reads of the next job overlap the streaming
+       of the current one. 9 Kbit per instance, two instances
        (one per list): the largest flip-flop array of the unit; each row is a register of its
        own, so that synthesis keeps no memory array (the flow refuses arrays above 4,096 bits)
    * - prediction store (``fv_md_pst``)
@@ -325,9 +339,9 @@ Buffers
        plus 8 x 128 for slot 0's chroma; one average flag per slot, row and 8-sample half
      - luma prediction of each inter candidate (rows 0..15), bi-prediction averaged; slot 0
        also holds the chroma prediction (words 16..23 in FV_SRCW layout)
-   * - F to L record
+   * - F to L result
      - two-entry register FIFO of MD_FLR_W bits
-     - `F to L handoff`_
+     - `F to L handoff`_ (the loop start has no buffer: L takes it in the cycle it is offered)
    * - FLB (F to L pixels)
      - ``fv_ram_1r1w`` 112 x 128, address {half, word}: half 0 at 0..47, half 1 at 64..111
        (words 48..63 unused, so that the half is address bit 6 without an adder)
@@ -366,7 +380,8 @@ doc/interfaces.rst; states wait, query, response, done) and then offers ``md_nbr
 MBH (valid from a register, held until ready); exactly one context query per MB
 in coding order (nbr's colocated FIFO relies on it). The response (FIN = 1, asserted by the
 checker) is captured whole into the context registers; its Intra4x4 fields and luma edges go
-on to L in the F to L record.
+to L's loop (`F to L handoff`_), which takes them in its cycle 5. The MB is present to the rest
+of F from the cycle after the response transfer when the copy is complete by then.
 
 Candidate list. From the header and the response, in this order (the slot numbers are the
 prediction store slots):
@@ -407,21 +422,35 @@ quadrants become one 16x16 job when all four use the same MV, else four 8x8 jobs
 bi-predicted partition run on both interpolators in the same cycles; jobs of one list run in
 slot order, then partition order.
 
-Belt reads (``fv_md_breg``). A job's integer window is columns ``X + ix - 2 .. X + ix + w + 2``
-and rows ``Y + iy - 2 .. Y + iy + h + 2`` (ix = mv.x >> 2, iy = mv.y >> 2, X = 16 MBX,
-Y = 16 MBY); its region is the 32x32 block at RX = 4 floor((X + ix - 2) / 4), RY = 4 floor((Y
-+ iy - 2) / 4), which contains every window of at most 16 + 5 samples. A region costs
-(32 / FV_RD_BLK)^2 block reads (4 in multi-camera, 16 in sensor-node), issued one a cycle on
-``md_rfc_brd`` while ``ready`` (block (i, j) of the region at PX = RX / 4 + i FV_RD_BLK / 4, PY
-= RY / 4 + j FV_RD_BLK / 4, i the low bits of the request count); responses arrive in order
-BRD_LAT or more cycles later and are written whole into the job's region buffer (job number
-mod 2; the buffer must be free, that is, its previous job has streamed its last row). The fill
-engine issues the reads of one job at a time: the next job's reads start after the last
-response of the current one, while the stream engine sends the current job's rows. The stream
-engine takes the jobs in order once their buffer is full and sends window rows 0 .. h + 4, one
-a cycle. Every read lies inside the MB's lease, because every MV md uses is MC-reachable.
-Region reuse (a job whose window lies in the region already held skips its reads) is not built;
-it would save block-port accesses for jobs with nearby MVs.
+Belt reads (``fv_md_breg``). A job of w x h samples (w, h = 8 or 16) at (4 px4, 4 py4) inside
+the MB has the integer window columns ``WX .. WX + w + 4`` and rows ``WY .. WY + h + 4``, with
+``WX = X + 4 px4 + ix - 2``, ``WY = Y + 4 py4 + iy - 2`` (ix = mv.x >> 2, iy = mv.y >> 2,
+X = 16 MBX, Y = 16 MBY). Its *region* is the partition cover of that window: the (w + 8) x
+(h + 8) block at RX = 4 floor(WX / 4), RY = 4 floor(WY / 4). As WX - RX is 0..3, the window's
+last column WX + w + 4 lies in partition w / 4 + 1 of the region and never beyond it, so the
+region holds exactly the partitions the window touches. Read rule: every block read of a job
+lies inside its region. The region is read as NX x NY blocks of FV_RD_BLK x FV_RD_BLK at pixel
+offsets (8 i, 8 j) from (RX, RY), i < NX, j < NY, NX = (w + 8 - FV_RD_BLK) / 8 + 1 and NY
+likewise with h: at multi-camera (FV_RD_BLK = 16) a 16x16 job takes 2 x 2 reads that overlap by
+8 samples, 16x8 2 x 1, 8x16 1 x 2 and 8x8 one read; at sensor-node (FV_RD_BLK = 8) 3 x 3, 3 x 2,
+2 x 3 and 2 x 2. Requests go one a cycle on ``md_rfc_brd`` while ``ready``, i fastest (read
+(i, j) at PX = RX / 4 + 2 i, PY = RY / 4 + 2 j); responses arrive in order BRD_LAT or more
+cycles later and are written into the job's region buffer (job number mod 2; the buffer must be
+free, that is, its previous job has streamed its last row); where reads overlap, both write
+the same reference samples. Why this keeps every read inside the MB's lease and its belt rows:
+a job's window lies inside the MC-reachable footprint of its MV (columns X + ix - 2 .. X + ix +
+18, rows Y + iy - 2 .. Y + iy + 18, doc/algorithms-me.rst, MC-reachable range), since 4 px4 + w
+<= 16 and 4 py4 + h <= 16; the lease columns and the belt rows are multiples of 16 pixels, so
+the partition cover of anything inside them is inside them; and every MV md uses is
+MC-reachable (motion search's by the belt clamp, the skip and direct MVs by ``fv_md_reach``).
+The fill engine issues the reads of one job at a time; the next job's reads may start as soon as
+the current job's requests are issued (and the next job's buffer is free), with the current
+job's responses still outstanding: responses come in request order and fill the buffers in job
+order, each with its own read counts. The stream engine sends the current job's rows meanwhile:
+it takes the jobs in order once their buffer is full and sends window rows 0 .. h + 4, one a
+cycle; a job whose buffer is full when the previous job's last row leaves follows it in the next
+cycle. Region reuse (a job whose window lies in the region already held skips its reads) is not
+built; it would save block-port accesses for jobs with nearby MVs.
 
 Interpolation (``fv_md_interp``, two per list in this plan, one per list as built).
 ``fv_md_breg`` streams a job's integer window from the region buffer one row a cycle, aligned to
@@ -532,12 +561,18 @@ from the plan above, all in the direction of fewer units and one MB at a time:
 - Direct motion is slot 0 with PT 8x8 and the direction of DREF in every quadrant; a list
   whose four quadrant MVs are equal is read and interpolated once as a 16x16 job.
 
-Sequence per MB (cycle 0 = the cycle ``fv_md_fin`` presents the MB, after its copy and its
-context): cycle 0 registers CQPO and level_idc of the MB's tag and starts ``fv_md_intra`` and
-LR(QP, 1); cycle 1 offers slot 0's MVs to ``fv_md_reach``; its result (cycle 3) makes the
-slots known and starts ``fv_md_fjob`` and, for a usable slot 0, ``fv_md_crq`` (cycle 4); the
-costs see the slots from cycle 5, when ``fv_md_fjob`` and ``fv_md_crq`` no longer show the
-previous MB's completion. Then, each as soon as its inputs are present:
+Loop start. Once ``fv_md_fin``'s copy is complete (the FLB half holds the source), F offers the
+MB's loop start to L (`F to L handoff`_), in the first cycle L can take it; F's own work
+starts only after that start, so that ``fv_md_fin`` holds the MB and its context until the loop
+has taken the context (F pushes its result at least 60 cycles after its start).
+
+Sequence per MB (cycle 0 = the cycle F starts the MB: ``fv_md_fin`` presents it, after its copy
+and its context, and its loop has started): cycle 0 registers CQPO and level_idc of the MB's tag
+and starts ``fv_md_intra`` and LR(QP, 1); cycle 1 offers slot 0's MVs to ``fv_md_reach``; its
+result (cycle 3) makes the slots known and starts ``fv_md_fjob`` and, for a usable slot 0,
+``fv_md_crq`` (cycle 4); the costs see the slots from cycle 5, when ``fv_md_fjob`` and
+``fv_md_crq`` no longer show the previous MB's completion. Then, each as soon as its inputs are
+present:
 
 - ``fv_md_satd`` takes the lowest slot whose prediction is complete among the slots that
   need it (slots 1 and 2; slot 0 in B frames for J(direct) = SATD16 + LR(QP, 1) and for the
@@ -565,31 +600,49 @@ which begin after the copy) always write a half that L no longer reads.
 F to L handoff
 --------------
 
-A two-entry register FIFO (MD_FLR_W bits) plus the FLB half. F pushes when every F result is
-present and the FLB writes are done; L pops when it starts the MB. Fields:
+Two transfers per MB. The *loop start* (``md_l_st``) in the cycle F starts the MB: F starts an
+MB only while L can start its loop in the same cycle (the next decision slot and its I4B half
+are free and ``fv_md_i4loop`` is idle); it carries the FLB half, the MBH and the context fields
+below. The *result* (``md_l_push``, a two-entry register FIFO of MD_FLR_W bits) when every F
+result is present and the FLB writes are done; results come in coding order, like the starts,
+and each goes to the oldest slot without one. Fields:
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 78
+   :widths: 22 14 64
 
    * - Field
+     - Transfer
      - Meaning
+   * - FLB half
+     - start
+     - the MB's half of the FLB (F alternates)
    * - MBH
-     - MB header (QP, AVL, FT, TAG, POS, ...)
+     - start, result
+     - MB header (QP, AVL, FT, TAG, POS, ...); the result carries it in its FV_MDR record
+   * - I4A[4], I4B[4]
+     - start
+     - context Intra4x4 neighbor modes
+   * - TOP[16], TRT[4], TLY, LFT[16]
+     - start
+     - context luma edges (unfiltered reconstruction of B, C, D, A)
    * - SKIP
-     - 1: the skip test passed; the MB is P_Skip or B_Skip, L runs no loop
+     - result
+     - 1: the skip test passed; the MB is P_Skip or B_Skip and the loop's result is not used
    * - BMBK, BPT, BPD[4], BSPT[4], BREF[8], BMV[8], BMVD[8]
+     - result
      - F's best candidate (MBK, partition type, directions, sub-partitions, per-quadrant
        REF and MV, per-partition mvd) as FV_MDR encodes them; for skip the derived motion and,
        for P_Skip, MVD[0] = SKMV - MVP16
    * - BJ
+     - result
      - cost of F's best (FV_COST_W)
    * - I16M, CIM
+     - result
      - chosen Intra16x16 and chroma modes
-   * - I4A[4], I4B[4]
-     - context Intra4x4 neighbor modes
-   * - TOP[16], TRT[4], TLY, LFT[16]
-     - context luma edges (unfiltered reconstruction of B, C, D, A)
+
+Every MB runs the loop, skip MBs included (SKIP is known only at the result): the loop's
+interval of 181 cycles is below the stage budget, and the loop no longer waits for F.
 
 L: Intra4x4 loop
 ----------------
@@ -700,7 +753,7 @@ Hence the dependency distance 19 = 1 (P) + 4 (SATD) + 2 (compare and select) + 1
 (``fv_tq_blk4``).
 The levels of ``fv_tq_blk4`` (5 cycles) are not used by md: tq recomputes them identically.
 
-Neighbor line registers (per MB, loaded from the F to L record at loop start):
+Neighbor line registers (per MB, loaded from the context in loop cycle 5):
 
 - ``TOPL[0..19]``: the row above each block column: TOP[0..15] and TRT[0..3] of the context; a
   block's reconstruction writes its bottom row into TOPL[4x .. 4x + 3].
@@ -739,11 +792,20 @@ the reconstructions of the old MB that arrive after the new start are not writte
 bit in ``fv_tq_blk4``'s sideband tells them apart); the first compare output of the new MB
 (cycle 181 + 13) comes after the last one of the old MB (cycle 187).
 
+Context wait. The context is taken in loop cycle 5, after block 0's source rows have been read
+(cycles 1..4) and before its issue (cycle 6): cycle 5 lasts until ``md_i4_ctx_valid`` is high,
+and the line registers, I4A and I4B load from the context fields in the cycle it is taken. So L
+starts an MB's loop as soon as its source is in the FLB, and where the context comes later (the
+rows-in-turn chain of `Structure`_) block 0 issues in the cycle after the context is present.
+Loop cycles below and in the issue table count from the start with cycle 5 taken as one cycle;
+a wait in cycle 5 delays every later event of the MB by its length.
+
 Interface of ``fv_md_i4loop`` (inside L): start stream ``md_i4_start_valid/ready`` with QP, frame
-type, MBH AVL and the context fields TOP, TRT, TLY, LFT, I4A, I4B (ready only in the idle state,
-from a register); source read port ``md_i4_src_rd_en``, ``md_i4_src_rd_row`` (luma row 0..15 of
-the MB) with ``md_i4_src_rd_data`` one cycle later (L maps it to FLB words 0..15 of the MB's
-half); events ``md_i4_blk_*`` and ``md_i4_done_*``.
+type and MBH AVL (ready only in the idle state, from a register); context level
+``md_i4_ctx_valid`` with TOP, TRT, TLY, LFT, I4A, I4B (held by L from the context response of the
+started MB until F has finished that MB); source read port ``md_i4_src_rd_en``,
+``md_i4_src_rd_row`` (luma row 0..15 of the MB) with ``md_i4_src_rd_data`` one cycle later (L
+maps it to FLB words 0..15 of the MB's half); events ``md_i4_blk_*`` and ``md_i4_done_*``.
 
 L: decision and outputs
 -----------------------
@@ -756,13 +818,24 @@ from the winner (intra: REF = FV_REFIDX_NONE, MV and MVD zero), I16M, I4C (Intra
 zero) and CIM (intra kinds only).
 
 md to tq writes (``fv_md_out``), into half ``wh`` while md's free count is at least 1: the 24
-source words (from FLB, while the loop runs), then, after the decision, the prediction of an
-intra winner: luma words 24..39 (the Intra16x16 prediction from FLB 24..39, or the Intra4x4
-prediction from I4B) and the chroma intra prediction (FLB 40..47 to 40..47). Inter and skip MBs
-write only the source. Only the winner's prediction is written, once; the Intra4x4 blocks go to
-I4B as the loop chooses them, so the loop never waits for a write half. ``md_tq_hdr_valid``
-rises in the cycle after the last write; at the header transfer md toggles ``wh`` and
-decrements the free count; each ``md_tq_rel`` pulse increments it a cycle later.
+source words (from FLB, while the loop runs), then the prediction of an intra winner: luma
+words 24..39 (the Intra16x16 prediction from FLB 24..39, or the Intra4x4 prediction from I4B)
+and the chroma intra prediction (FLB 40..47 to 40..47). Inter and skip MBs write only the
+source. The prediction words go in six groups of four (luma block rows 0..3 as groups 0..3,
+words 40..43 and 44..47 as groups 4 and 5), one word a cycle, a group never interrupted.
+Early copies: once the MB's result is in and F's best is Intra16x16 without SKIP, the winner is
+intra whatever J_I4 is, so while the MB waits for its decision L copies its chroma groups and,
+as each Intra4x4 block row is complete in I4B (its block (3, y) chosen), that luma group. J_I4
+only grows: when the loop's running sum (LR(QP, len_ue(mb_type)) plus the J4 of the blocks
+chosen so far, ``md_i4_acc_cost``) reaches BJ after a block event, Intra4x4 cannot win, and
+the early luma groups are the Intra16x16 prediction from FLB instead (replacing Intra4x4 rows
+written before). The decision waits for a group in progress to end, then copies what is left:
+for Intra4x4 every luma group not holding Intra4x4 rows; for Intra16x16 every luma group not
+holding the Intra16x16 prediction; and the chroma groups not yet written. Every word of the half
+is final at the header, and no prediction word is written for an MB that is not intra. The
+Intra4x4 blocks go to I4B as the loop chooses them, so the loop never waits for a write half.
+``md_tq_hdr_valid`` rises in the cycle after the last write; at the header transfer md toggles
+``wh`` and decrements the free count; each ``md_tq_rel`` pulse increments it a cycle later.
 
 ME-final write-back. ``md_nbr_wm`` carries MBH, MBK, REF[8] and MV[8] of the winner (skip and
 direct: the derived motion; intra: REF = FV_REFIDX_NONE, MV = 0) and I4M[16] (the chosen
@@ -831,9 +904,11 @@ L sub-stage as built
 ``fv_md_l`` and ``fv_md_out`` realize `L: Intra4x4 loop`_ and `L: decision and outputs`_ with
 the internal interfaces below (every signal in the core clock domain).
 
-F to L record (``md_l_push_valid/ready`` and the fields, packed into a two-entry
-``fv_fifo_sync`` of MD_FLR_W = 1 + 1 + FV_MDR_W + FV_COST_W + 2 x 16 + 128 + 32 + 8 + 128 bits;
-ready depends on the FIFO state only):
+Loop start (``md_l_st_valid/ready`` and the fields; ``md_l_st_ready`` = next slot free, its I4B
+half free and the loop idle, from L's registers; F raises ``md_l_st_valid`` for one cycle, only
+with ready, and the loop takes the fields in that cycle) and result (``md_l_push_valid/ready``,
+a two-entry ``fv_fifo_sync`` of MD_FLR_W = 1 + FV_MDR_W + FV_COST_W bits; ready depends on the
+FIFO state only):
 
 .. list-table::
    :header-rows: 1
@@ -842,12 +917,18 @@ ready depends on the FIFO state only):
    * - Signal
      - Width
      - Meaning
-   * - ``md_l_push_half``
+   * - ``md_l_st_half``
      - 1
      - FLB half of the MB (F alternates; it writes a half again only after ``md_l_flb_rel``)
+   * - ``md_l_st_mbh``
+     - FV_MBH_W
+     - MB header (QP, FT, AVL for the loop)
+   * - ``md_l_st_i4a``, ``_i4b``, ``_top``, ``_trt``, ``_tly``, ``_lft``
+     - 16, 16, 128, 32, 8, 128
+     - the context fields of the loop start
    * - ``md_l_push_skip``
      - 1
-     - SKIP: L runs no loop
+     - SKIP: the loop's result is not used
    * - ``md_l_push_best``
      - FV_MDR_W
      - F's best as an FV_MDR record (MBH, MBK, PT, PD, SPT, REF, MV, MVD as `F to L handoff`_
@@ -855,20 +936,20 @@ ready depends on the FIFO state only):
    * - ``md_l_push_bj``
      - FV_COST_W
      - BJ
-   * - ``md_l_push_i4a``, ``_i4b``, ``_top``, ``_trt``, ``_tly``, ``_lft``
-     - 16, 16, 128, 32, 8, 128
-     - the context fields of the loop start
 
-Slots. L holds two decision slots (MB header record, BJ, SKIP, FLB half; the loop result J_I4 <
-BJ, I4C, I4M). The head of the FIFO is popped into slot ``sp`` when that slot is empty, its I4B
-half (the slot number) has been released by ``fv_md_out``, and either SKIP is set or the loop
-accepts a start in the same cycle. Source copies are handed to ``fv_md_out`` in slot order,
-decisions in slot order once the copy was handed over and the slot's loop is done. The loop's
-block and done events belong to the oldest slot with its loop pending: the done event of an MB
-(loop cycle 188) precedes the first block event of the next (its cycle 13, at least 194 cycles
-after the first MB's start), and its last block event (187) follows the next start (181). The
-source-row reads of the loop belong to the MB started last (a half register loaded at the
-start), since every read of an MB precedes the issue of its block 15 (cycle 180).
+Slots. L holds two decision slots (FLB half; the result: MB header record, BJ, SKIP; the loop
+result J_I4, I4C, I4M; the flag J_I4 < BJ, registered when the later of the loop result and the
+result arrives; the Intra4x4 block rows complete in I4B). A loop start fills slot ``sp`` (the
+slot's I4B half is the slot number). A result goes to slot ``bp``, the oldest slot that holds an
+MB without its result. Source copies are handed to ``fv_md_out`` in slot order, decisions in
+slot order once the copy was handed over, the slot's loop is done and its result is in. The
+loop's block and done events belong to the oldest slot with its loop pending: the done event
+of an MB (loop cycle 188) precedes the first block event of the next (its cycle 13, at least
+194 cycles after the first MB's start), and its last block event (187) follows the next start
+(181). The source-row reads of the loop belong to the MB started last (a half register loaded
+at the start), since every read of an MB precedes the issue of its block 15 (cycle 180). The
+early-copy signals of ``fv_md_out`` (intra winner certain, block rows complete, I4B half) are
+those of the oldest slot ``dp``, the MB whose source ``fv_md_out`` has copied last.
 
 Decision record. Intra4x4 wins when SKIP = 0 and J_I4 < BJ. The FV_MDR header is F's best with
 these replacements: Intra4x4: MBK = FV_MBK_I4, I4C from the loop; an intra winner: PT = 16x16,
@@ -878,14 +959,18 @@ the loop (Intra4x4) or 2 for every element.
 
 ``fv_md_out``. A source job (``md_out_src_valid/ready``, FLB half) is taken when the stage is
 idle (the previous header transferred) and owns a write half; it copies FLB words 0..23 to md
-to tq words 0..23. A decision (``md_out_dec_valid/ready``: prediction kind NONE, I16 or I4,
-I4B half, FV_MDR, FV_NWM) is taken after the copy's last read and once the previous FV_NWM was
-transferred; I16 copies FLB 24..47, I4 the 16 I4B rows to 24..39 and FLB 40..47, NONE nothing.
-An FLB read is issued only in a cycle in which the loop does not read FLB
-(``md_out_flb_busy``); the loop's reads have priority on the shared port. A write is presented
-two cycles after its read (RAM, then the write register). ``md_out_flb_rel`` pulses after the
-MB's last FLB read (at the decision for NONE), ``md_out_i4b_rel`` after the last I4B read (at
-the decision for NONE and I16); L frees the FLB half for F and the I4B half for the next MB of
+to tq words 0..23. While it then waits for the decision it makes the early group copies of
+`L: decision and outputs`_ (``md_out_early_valid``, ``_strips``, ``_i4half``). A decision
+(``md_out_dec_valid/ready``: prediction kind NONE, I16 or I4, I4B half, FV_MDR, FV_NWM) is
+taken after the copy's last read, when no group copy is in progress and once the previous
+FV_NWM was transferred; it copies the groups left (I16: luma from FLB 24..39; I4: luma from the
+I4B rows; chroma from FLB 40..47). An FLB read is issued only in a cycle in which the loop does
+not read FLB (``md_out_flb_busy``); the loop's reads have priority on the shared port. A write
+is presented two cycles after its read (RAM, then the write register). The header is offered
+in the cycle after the last write: the cycle after the decision when no group is left and no
+write is in flight. ``md_out_flb_rel`` pulses after the MB's last FLB read and
+``md_out_i4b_rel`` after its last I4B read, at the decision when the decision reads that buffer
+no more; L frees the FLB half for F and the I4B half for the next MB of
 that slot with them.
 
 I4B. The block event carries luma4x4BlkIdx and the 16 chosen prediction samples; the block
@@ -896,7 +981,7 @@ every row is one read without a write mask or a strip register.
 Cycle budget
 ------------
 
-L per MB (loop cycles from the pop of the F to L record; no downstream stall):
+L per MB (loop cycles from the loop start, with no wait in cycle 5; no downstream stall):
 
 .. list-table::
    :header-rows: 1
@@ -907,33 +992,50 @@ L per MB (loop cycles from the pop of the F to L record; no downstream stall):
      - Event
    * - 0
      - all
-     - pop, line registers and per-MB constants (QP, LR(1), LR(4), availability)
-   * - 1 .. 188
-     - intra-capable
-     - loop; J_I4 at 188
+     - loop start (the MB's source is in the FLB): per-MB constants (QP, LR(1), LR(4),
+       availability)
+   * - 1 .. 4, 5
+     - all
+     - block 0's source rows; the context is taken in cycle 5 (the cycle lasts until it is
+       present)
+   * - 6 .. 188
+     - all
+     - loop (every MB, skip included); J_I4 at 188
    * - 189
      - all
-     - decision to ``fv_md_out`` (J_I4 < BJ registered with the done event at 188); FV_NWM
-       offered at 190
-   * - 190 .. 215
-     - intra winner
-     - 24 prediction words (reads 190 .. 213, writes two cycles after each read); header at
-       216
-   * - 191
-     - other winners
+     - decision to ``fv_md_out`` once F's result is in (J_I4 < BJ registered with the later of
+       the loop's done event and the result); FV_NWM offered at 190
+   * - 190
+     - inter, skip
      - header (the source words were written during the loop)
+   * - 188 .. 194
+     - Intra4x4 winner, F's best Intra16x16
+     - chroma and block rows 0..2 copied early; block row 3 (complete at 187) in 188 .. 191,
+       the decision when that group ends, header at 194
+   * - 190 .. 208
+     - Intra16x16 winner
+     - chroma copied early; the four luma groups from FLB after the decision; header at 208
+   * - 190 .. 216
+     - Intra4x4 winner, F's best inter
+     - the 24 prediction words after the decision; header at 216
 
-The next MB's loop starts at cycle 181 of the current one, so L accepts one MB every 181 cycles
-and stays within the 200-cycle budget of doc/architecture.rst; the tail of an MB (to cycle 216
-for an intra winner) overlaps the next MB's loop. The next MB's source copy waits for the
-current MB's header transfer, because the stage handoff lets md write only its current write
-half (``wh`` toggles at the header transfer, doc/interfaces.rst); it then takes 24 read cycles
-of the FLB port not used by the loop, long before that MB's decision at its cycle 189. A skip MB
-(SKIP = 1) takes the 24-word source copy and the header in L, 27 cycles without contention.
-On the L bench (`Status`_) 200 MBs of a mix of I, P and B MBs (about one skip MB in eight of
-the P and B MBs; tq's header ready 20 to 100 percent of cycles, releases 0 to 200 cycles after
-the header) took 165 to 172 cycles per MB, a figure that includes the bench's randomly paced F
-model.
+The next MB's loop starts at cycle 181 of the current one at the earliest, so L accepts one MB
+every 181 cycles and stays within the 200-cycle budget of doc/architecture.rst; the tail of an
+MB overlaps the next MB's loop. The next MB's source copy to md to tq waits for the current MB's
+header transfer, because the stage handoff lets md write only its current write half (``wh``
+toggles at the header transfer, doc/interfaces.rst); it then takes 24 read cycles of the FLB
+port not used by the loop, long before that MB's decision.
+
+Rows in turn (sensor-node). The context query of MB p + 1 waits for the coding-final write-back
+of MB p, its left neighbour, which reconstruction sends after md's header of MB p. md's part of
+the resulting chain per MB is its header latency from the context response: the response
+transfer, the context taken by the waiting loop in the same cycle, block 0's issue in the next,
+then 182 loop cycles to J_I4, the decision and the header as above (the header one cycle after
+the decision for inter and skip MBs and for intra MBs copied early). The rest of
+the chain (reconstruction's coding-final write-back, nbr's scoreboard update, md's query and
+nbr's response) is outside md; the unit tests model reconstruction's share as 4 cycles after
+md's header. The Intra4x4 loop's latency, bound by the 19-cycle block dependency and the
+12-cycle ``fv_tq_blk4``, is the floor of this chain.
 
 F per MB, worst case (B MB, both lists, delivered types 16x8 and B_8x8 with bi-prediction,
 direct with two MVs per list, no region reuse, multi-camera, block reads granted at once,
@@ -956,8 +1058,9 @@ BRD_LAT = 7, chroma read latency R):
    * - 9 .. 150
      - prediction jobs per list: direct four 8x8 jobs (13 rows each), 16x8 two jobs (13), B_8x8
        four jobs (13): 130 rows of streaming, 65 on each of the list's two interpolators, plus
-       their 6-cycle latency; 10 regions of 4 reads each on the shared block port, 40 requests
-       (the port serves md at least once every four accesses)
+       their 6-cycle latency; 10 regions on the shared block port, per list 4 + 2 x 2 + 4 = 12
+       reads at multi-camera (24 for both lists; the port serves md at least once every four
+       accesses)
    * - to 170
      - SATD of slots 0..2 (12 cycles), B_8x8 quadrant decisions (4 x 8), best candidate, FLB
        intra prediction writes (24, overlapped), push to L
@@ -992,9 +1095,10 @@ Timing (2 ns)
 Checkers
 --------
 
-dv/assert/md/fv_md_chk.sv, bound by dv/assert/md/fv_md_bind.sv. Bound to ``fv_md_i4loop``
-(the module that exists): known control values after reset; the state and loop counter in
-range; a start only in the idle state; a block issued only in the cycles of the issue table and
+dv/assert/md/fv_md_chk.sv, bound by dv/assert/md/fv_md_bind.sv. Bound to ``fv_md_i4loop`` (the
+module that exists): known control values after reset; the state and loop counter in range; a
+start only in the idle state; loop cycle 5 held exactly while the context is not valid and every
+other loop cycle followed by the next; a block issued only in the cycles of the issue table and
 in its order; every ``fv_tq_blk4`` input followed by a reconstruction exactly 12 cycles later
 and every compare output 7 cycles after an issue; the chosen mode allowed (its mask bit set);
 the block events of an MB in the issue order; ``md_i4_done_valid`` exactly once per MB, one
@@ -1013,10 +1117,12 @@ range; the job and query streams held until the transfer; one query outstanding 
 response only to an outstanding query; each result after the last response of its job, with one
 query for a plain job and four for a B_8x8 job.
 
-dv/assert/md/fv_md_l_chk.sv, bound to ``fv_md_l``: known control values; the push stream held
-until ready; a pop only into an empty slot with a released I4B half; a loop start only with the
-pop of a non-skip MB; loop events only while a slot has its loop pending; slot flags only on a
-slot that holds an MB; a decision only of the oldest slot, after its copy and its loop.
+dv/assert/md/fv_md_l_chk.sv, bound to ``fv_md_l``: known control values; a loop start offered
+only with ready and with a known payload; the result stream held until ready; a loop start only
+into an empty slot with a released I4B half, and always with the loop's start; a result only
+into the oldest slot holding an MB without one; loop events only while a slot has its loop
+pending; slot flags only on a slot that holds an MB; a decision only of the oldest slot, after
+its copy, its loop and its result.
 
 dv/assert/md/fv_md_top_chk.sv, bound to ``fv_md``: known control outputs after reset; every
 output stream (context query, MVP query, ME-final write-back, belt reads, chroma reads, md to
@@ -1025,7 +1131,8 @@ halves held, a release only for a half held); exactly one context query per MB, 
 after the scoreboard wait of doc/interfaces.rst (Neighbor scoreboard), and FIN = 1 on every
 context response taken; a belt response only for a read outstanding and a chroma beat only for
 a request outstanding (nine beats each); F's FLB free count at most 2. Block reads inside the
-MB's lease are not checked: md has no lease signal (every MV it reads is MC-reachable).
+MB's lease are not checked by an assertion (md has no lease signal); the unit tests check every
+block read against the lease columns and the belt rows of the MB in F.
 
 Status
 ------
@@ -1126,30 +1233,74 @@ Cycles per MB, from header to header of consecutive MBs of a frame (multi-camera
      - 190 to 195
      - 195 to 201
 
-I MBs are bound by the Intra4x4 loop (181 cycles). P and B MBs are bound by F, which holds one
-MB from its header to its push: the 26-cycle copy, then the prediction jobs of up to three slots
-on one interpolator per list, then the costs. P and B MBs exceed the 200-cycle stage budget on
-average in several runs; the two interpolators per list of the plan and starting the next MB's
-copy while F finishes the current one are the two changes that would bring F below it.
+These figures are of the unit before the loop start moved to the MB's source copy (`F to L
+handoff`_), when L started the loop only after F's push: I MBs were bound by the Intra4x4 loop
+(181 cycles), P and B MBs by F followed by L.
+
+Unit tests with the unit as this page describes it (dv/unit/md; measurement phase of each: an
+8x4-MB I, P and B frame, every neighbour ready, BRD_LAT = 7, chroma read latency 40,
+reconstruction's coding-final write-back 4 cycles after md's header; the mean is the
+steady-state cycles per MB from the fifth MB's header to the last, the longest the longest
+header-to-header interval in the same range):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Test
+     - I mean / longest
+     - P mean / longest
+     - B mean / longest
+   * - ``fv_md_multicam``
+     - 182.3 / 202
+     - 183.0 / 211
+     - 187.0 / 215
+   * - ``fv_md_sensor``
+     - 196.0 / 214
+     - 195.7 / 221
+     - 199.5 / 245
+
+Every block read of these runs lay inside the lease columns and the belt rows of the MB (the
+tests count the reads outside: 0 of 8,885 at multi-camera, 0 of 29,917 at sensor-node), and
+every header, write-back and md to tq word matched the model. Sensor-node figures are set by the
+rows-in-turn chain (`Cycle budget`_): the MBs above the mean are Intra16x16 winners whose
+Intra4x4 cost reaches BJ only late (their luma is copied after the decision), Intra4x4 winners
+whose F best is inter (24 words after the decision), and B MBs whose F work outlasts the loop
+(B_8x8 with bi-prediction: prediction jobs on one interpolator per list, then four MVP rounds).
+The sensor-node B mean is 0.5 cycle under the budget: the second interpolator per list of the
+plan is the change that would shorten F's part.
 
 Found and fixed with this bench: ``fv_md_mvp`` counted sub_mb_type 3 (B_Bi_8x8) as 3 bits
 instead of len_ue(3) = 5, so that a B_8x8 quadrant could prefer a bi-predicted search choice
 over direct where the model chose direct; ``fv_md_breg`` kept its region buffers as one array,
 which the synthesis flow refuses (each row is now a register of its own).
 
-Not built: region reuse in ``fv_md_breg`` (every job reads its region).
+Not built: region reuse in ``fv_md_breg`` (every job reads its region); the second
+interpolator per list.
 
-Timing: ``fv_md`` has not been timed yet. An ORFS synthesis of the unit alone (syn/fv_unit.sdc)
-first stopped at the flow's memory limit (the ``fv_md_breg`` region arrays, fixed above); the
-second run had not finished technology mapping at the end of the work period.
+Timing: an ORFS synthesis of the unit alone (``make synth SYNTH_TOP=fv_md SYNTH_F=rtl/md/md.f
+SYNTH_SDC=syn/fv_unit.sdc``: 2,000 ps clock, 500 ps input and output delays, slow corner) of
+the unit with the partition-cover reads of ``fv_md_breg``, the loop start at the source copy,
+the context wait in loop cycle 5 and the early prediction copies, but before four later
+changes (overlapped fills and back-to-back streaming in ``fv_md_breg``, the context taken from
+the response itself, the running J_I4 with the early Intra16x16 copies), finished in 1 hour 48
+minutes: 714,392 cells, 95,785 um2 (31 percent sequential), worst setup slack +327.1 ps and
+total negative slack 0 at the slow corner; the worst paths run from ``fv_md_skip``'s residual
+and ``fv_tq_fwd4`` registers into ``fv_tq_quant``'s product stage. The four later changes have
+not been synthesized. Earlier runs stopped at the flow's memory limit (the region arrays as one
+array) or did not finish.
 
 Decisions and open points
 -------------------------
 
-- The Intra4x4 prediction is written to md to tq after the decision, from I4B, instead of strip
-  by strip during the loop: the loop then never depends on md owning a write half (a stalled tq
-  cannot make the fixed-schedule loop lose a strip), only the winner's prediction is written,
-  and the header of an intra winner comes 27 cycles after the decision (cycle 216).
+- The Intra4x4 prediction goes to md to tq from I4B, by block rows, early only when the MB is
+  intra for certain (F's best Intra16x16 without SKIP) and otherwise after the decision: the
+  loop never depends on md owning a write half (a stalled tq cannot make the fixed-schedule loop
+  lose a block row), no prediction word is written for an MB that is not intra, and an
+  intra-certain MB's header follows its decision within a few cycles (`Cycle budget`_).
+- Every MB runs the Intra4x4 loop, from the cycle its source is in the FLB, skip MBs included:
+  SKIP is known only at F's result, and starting the loop with the MB rather than after F
+  removes F's time from the rows-in-turn chain of the sensor-node configuration.
 - The FLB is addressed {half, word} with half 1 at 64..111 (112 words) rather than 96 words with
   an offset add on every port.
 

@@ -218,18 +218,22 @@ module fv_md #(
   // ---------------------------------------------------------------------------------------
   // F to L record
   // ---------------------------------------------------------------------------------------
+  wire                 md_st_valid;
+  wire                 md_st_ready;
+  wire                 md_st_half;
+  wire [ FV_MBH_W-1:0] md_st_mbh;
+  wire                 md_ctx_valid;
+  wire [         15:0] md_ctx_i4a;
+  wire [         15:0] md_ctx_i4b;
+  wire [        127:0] md_ctx_top;
+  wire [         31:0] md_ctx_trt;
+  wire [          7:0] md_ctx_tly;
+  wire [        127:0] md_ctx_lft;
   wire                 md_push_valid;
   wire                 md_push_ready;
-  wire                 md_push_half;
   wire                 md_push_skip;
   wire [ FV_MDR_W-1:0] md_push_best;
   wire [FV_COST_W-1:0] md_push_bj;
-  wire [         15:0] md_push_i4a;
-  wire [         15:0] md_push_i4b;
-  wire [        127:0] md_push_top;
-  wire [         31:0] md_push_trt;
-  wire [          7:0] md_push_tly;
-  wire [        127:0] md_push_lft;
 
   fv_md_f #(
     .NUM_CH          (NUM_CH),
@@ -298,18 +302,22 @@ module fv_md #(
     .md_f_flb_wr_en   (md_flb_wr_en),
     .md_f_flb_wr_addr (md_flb_wr_addr),
     .md_f_flb_wr_data (md_flb_wr_data),
+    .md_l_st_valid    (md_st_valid),
+    .md_l_st_ready    (md_st_ready),
+    .md_l_st_half     (md_st_half),
+    .md_l_st_mbh      (md_st_mbh),
+    .md_l_ctx_valid   (md_ctx_valid),
+    .md_l_ctx_i4a     (md_ctx_i4a),
+    .md_l_ctx_i4b     (md_ctx_i4b),
+    .md_l_ctx_top     (md_ctx_top),
+    .md_l_ctx_trt     (md_ctx_trt),
+    .md_l_ctx_tly     (md_ctx_tly),
+    .md_l_ctx_lft     (md_ctx_lft),
     .md_l_push_valid  (md_push_valid),
     .md_l_push_ready  (md_push_ready),
-    .md_l_push_half   (md_push_half),
     .md_l_push_skip   (md_push_skip),
     .md_l_push_best   (md_push_best),
     .md_l_push_bj     (md_push_bj),
-    .md_l_push_i4a    (md_push_i4a),
-    .md_l_push_i4b    (md_push_i4b),
-    .md_l_push_top    (md_push_top),
-    .md_l_push_trt    (md_push_trt),
-    .md_l_push_tly    (md_push_tly),
-    .md_l_push_lft    (md_push_lft),
     .md_l_flb_rel     (md_flb_rel)
   );
 
@@ -341,18 +349,22 @@ module fv_md #(
   ) u_l (
     .clk             (clk),
     .rst_n           (rst_n),
+    .md_l_st_valid   (md_st_valid),
+    .md_l_st_ready   (md_st_ready),
+    .md_l_st_half    (md_st_half),
+    .md_l_st_mbh     (md_st_mbh),
+    .md_l_ctx_valid  (md_ctx_valid),
+    .md_l_ctx_i4a    (md_ctx_i4a),
+    .md_l_ctx_i4b    (md_ctx_i4b),
+    .md_l_ctx_top    (md_ctx_top),
+    .md_l_ctx_trt    (md_ctx_trt),
+    .md_l_ctx_tly    (md_ctx_tly),
+    .md_l_ctx_lft    (md_ctx_lft),
     .md_l_push_valid (md_push_valid),
     .md_l_push_ready (md_push_ready),
-    .md_l_push_half  (md_push_half),
     .md_l_push_skip  (md_push_skip),
     .md_l_push_best  (md_push_best),
     .md_l_push_bj    (md_push_bj),
-    .md_l_push_i4a   (md_push_i4a),
-    .md_l_push_i4b   (md_push_i4b),
-    .md_l_push_top   (md_push_top),
-    .md_l_push_trt   (md_push_trt),
-    .md_l_push_tly   (md_push_tly),
-    .md_l_push_lft   (md_push_lft),
     .md_l_flb_rd_en  (md_flb_rd_en),
     .md_l_flb_rd_addr(md_flb_rd_addr),
     .md_l_flb_rd_data(md_flb_rd_data),

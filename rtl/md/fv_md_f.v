@@ -79,18 +79,22 @@ module fv_md_f #(
   md_f_flb_wr_en,
   md_f_flb_wr_addr,
   md_f_flb_wr_data,
+  md_l_st_valid,
+  md_l_st_ready,
+  md_l_st_half,
+  md_l_st_mbh,
+  md_l_ctx_valid,
+  md_l_ctx_i4a,
+  md_l_ctx_i4b,
+  md_l_ctx_top,
+  md_l_ctx_trt,
+  md_l_ctx_tly,
+  md_l_ctx_lft,
   md_l_push_valid,
   md_l_push_ready,
-  md_l_push_half,
   md_l_push_skip,
   md_l_push_best,
   md_l_push_bj,
-  md_l_push_i4a,
-  md_l_push_i4b,
-  md_l_push_top,
-  md_l_push_trt,
-  md_l_push_tly,
-  md_l_push_lft,
   md_l_flb_rel
 );
 
@@ -182,19 +186,24 @@ module fv_md_f #(
   output wire md_f_flb_wr_en;  // write strobe
   output wire [MD_FLB_AW-1:0] md_f_flb_wr_addr;  // {half, word}
   output wire [FV_BUF_W-1:0] md_f_flb_wr_data;  // word
-  // F to L record
-  output reg md_l_push_valid;  // record offered
-  input wire md_l_push_ready;  // L's FIFO has room
-  output wire md_l_push_half;  // FLB half
+  // F to L loop start (once the MB's source is in the FLB) and the MB's context
+  output wire md_l_st_valid;  // start offered (one cycle, only while ready)
+  input wire md_l_st_ready;  // L takes the start (from L's registers)
+  output wire md_l_st_half;  // FLB half
+  output wire [FV_MBH_W-1:0] md_l_st_mbh;  // MB header
+  output wire md_l_ctx_valid;  // the context of the MB in F is present
+  output wire [15:0] md_l_ctx_i4a;  // context I4A
+  output wire [15:0] md_l_ctx_i4b;  // context I4B
+  output wire [127:0] md_l_ctx_top;  // context TOP
+  output wire [31:0] md_l_ctx_trt;  // context TRT
+  output wire [7:0] md_l_ctx_tly;  // context TLY
+  output wire [127:0] md_l_ctx_lft;  // context LFT
+  // F to L result
+  output reg md_l_push_valid;  // result offered
+  input wire md_l_push_ready;  // L's result FIFO has room
   output reg md_l_push_skip;  // skip test passed
   output reg [FV_MDR_W-1:0] md_l_push_best;  // F's best as FV_MDR
   output reg [FV_COST_W-1:0] md_l_push_bj;  // its cost
-  output wire [15:0] md_l_push_i4a;  // context I4A
-  output wire [15:0] md_l_push_i4b;  // context I4B
-  output wire [127:0] md_l_push_top;  // context TOP
-  output wire [31:0] md_l_push_trt;  // context TRT
-  output wire [7:0] md_l_push_tly;  // context TLY
-  output wire [127:0] md_l_push_lft;  // context LFT
   input wire md_l_flb_rel;  // L frees its oldest FLB half
 
   generate
@@ -215,7 +224,6 @@ module fv_md_f #(
   wire       md_f_push = md_l_push_valid && md_l_push_ready;
 
   assign fme_md_hdr_ready = md_f_fin_hdr_ready && md_f_hdr_ok;
-  assign md_l_push_half   = md_f_fh_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -240,6 +248,8 @@ module fv_md_f #(
   wire [     FV_SRCW_N*FV_BUF_W-1:0] md_f_src;
   wire [FV_FMR_ENTRIES*FV_FMR_W-1:0] md_f_fmr;
   wire [               FV_NCR_W-1:0] md_f_ctx;
+  wire                               md_f_srcv;  // fv_md_fin: source copy complete
+  wire                               md_f_cr_take;  // fv_md_fin: context response taken
 
   fv_md_fin #(
     .NUM_CH          (NUM_CH),
@@ -292,6 +302,8 @@ module fv_md_f #(
     .md_fin_flb_wr_addr(md_f_fin_wr_addr),
     .md_fin_flb_wr_data(md_f_fin_wr_data),
     .md_fin_mb_valid   (md_f_mbv),
+    .md_fin_src_valid  (md_f_srcv),
+    .md_fin_cr_take    (md_f_cr_take),
     .md_fin_hdr        (md_f_hdr),
     .md_fin_src        (md_f_src),
     .md_fin_fmr        (md_f_fmr),
@@ -321,7 +333,11 @@ module fv_md_f #(
   reg                      md_f_s0ok_q;  // slot 0 MC-reachable
   reg     [           7:0] md_f_level_q;  // level_idc of the frame
   reg     [           4:0] md_f_cqpo_q;  // chroma_qp_index_offset
-  wire                     md_f_start = md_f_mbv && !md_f_act_q;
+  // The loop of the MB starts once its source is in the FLB (fv_md_fin's copy) and L can take
+  // it; F's own work starts with the context, not before the loop start
+  reg                      md_f_lst_q;  // the loop of the MB in fv_md_fin has started
+  wire                     md_f_lst_fire = md_f_srcv && !md_f_lst_q && md_l_st_ready;
+  wire                     md_f_start = md_f_mbv && !md_f_act_q && (md_f_lst_q || md_f_lst_fire);
   wire                     md_f_rc_valid;
   wire                     md_f_rc_ok;
   wire    [           7:0] md_f_rc_each;
@@ -340,6 +356,7 @@ module fv_md_f #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       md_f_act_q <= 1'b0;
+      md_f_lst_q <= 1'b0;
       md_f_t1_q  <= 1'b0;
       md_f_s0v_q <= 1'b0;
       md_f_mot_q <= 1'b0;
@@ -351,6 +368,11 @@ module fv_md_f #(
         md_f_act_q <= 1'b1;
       end else if (md_f_push) begin
         md_f_act_q <= 1'b0;
+      end
+      if (md_f_lst_fire) begin
+        md_f_lst_q <= 1'b1;
+      end else if (md_f_push) begin
+        md_f_lst_q <= 1'b0;
       end
       // The costs see the slots one cycle after the slots' start, when fv_md_fjob and
       // fv_md_crq no longer show the previous MB's completion
@@ -556,6 +578,7 @@ module fv_md_f #(
   wire [           1:0] md_f_job_px4;
   wire [           1:0] md_f_job_py4;
   wire [           1:0] md_f_job_h16;
+  wire [           1:0] md_f_job_w16;
   wire [      2*MW-1:0] md_f_job_mv;
   wire [   2*JSB_W-1:0] md_f_job_sb;
   wire [           1:0] md_f_yd_valid;
@@ -585,6 +608,7 @@ module fv_md_f #(
     .md_fj_job_px4    (md_f_job_px4),
     .md_fj_job_py4    (md_f_job_py4),
     .md_fj_job_h16    (md_f_job_h16),
+    .md_fj_job_w16    (md_f_job_w16),
     .md_fj_job_mv     (md_f_job_mv),
     .md_fj_job_sb     (md_f_job_sb),
     .md_fj_ydone_valid(md_f_yd_valid),
@@ -639,6 +663,7 @@ module fv_md_f #(
         .md_br_job_px4    (md_f_job_px4),
         .md_br_job_py4    (md_f_job_py4),
         .md_br_job_h16    (md_f_job_h16[gl]),
+        .md_br_job_w16    (md_f_job_w16[gl]),
         .md_br_job_mv     (md_f_job_mv[gl*MW+:MW]),
         .md_br_job_sb     (md_f_job_sb[gl*JSB_W+:JSB_W]),
         .md_rfc_brd_valid (md_f_br_valid[gl]),
@@ -939,13 +964,23 @@ module fv_md_f #(
     end
   end
 
-  assign md_l_push_i4a = md_f_ctx[FV_NCR_I4A_LSB+:16];
-  assign md_l_push_i4b = md_f_ctx[FV_NCR_I4B_LSB+:16];
-  assign md_l_push_top = md_f_ctx[FV_NCR_TOP_LSB+:128];
-  assign md_l_push_trt = md_f_ctx[FV_NCR_TRT_LSB+:32];
-  assign md_l_push_tly = md_f_ctx[FV_NCR_TLY_LSB+:8];
-  assign md_l_push_lft = md_f_ctx[FV_NCR_LFT_LSB+:128];
+  // Loop start and context: fv_md_fin holds the MB (and, once present, its context) until the
+  // result's push, which comes after the loop has taken the context (F starts only after the
+  // loop start and takes longer than the loop's five cycles to its context)
+  assign md_l_st_valid = md_f_lst_fire;
+  assign md_l_st_half  = md_f_fh_q;
+  assign md_l_st_mbh   = md_f_mbh;
+  // The context goes to the loop from the response itself in the cycle fv_md_fin takes it
+  // (a loop waiting in its cycle 5 takes it there), else from fv_md_fin's registers
+  wire [FV_NCR_W-1:0] md_f_lctx = md_f_cr_take ? md_nbr_cr_data : md_f_ctx;
+  assign md_l_ctx_valid = md_f_mbv || md_f_cr_take;
+  assign md_l_ctx_i4a   = md_f_lctx[FV_NCR_I4A_LSB+:16];
+  assign md_l_ctx_i4b   = md_f_lctx[FV_NCR_I4B_LSB+:16];
+  assign md_l_ctx_top   = md_f_lctx[FV_NCR_TOP_LSB+:128];
+  assign md_l_ctx_trt   = md_f_lctx[FV_NCR_TRT_LSB+:32];
+  assign md_l_ctx_tly   = md_f_lctx[FV_NCR_TLY_LSB+:8];
+  assign md_l_ctx_lft   = md_f_lctx[FV_NCR_LFT_LSB+:128];
 
-  wire unused_f = |{md_f_rc_each, md_f_ftab_e, md_f_ctx, md_f_hdr, md_f_mbh};
+  wire unused_f = |{md_f_rc_each, md_f_ftab_e, md_f_ctx, md_f_lctx, md_f_hdr, md_f_mbh};
 
 endmodule

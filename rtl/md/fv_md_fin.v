@@ -63,6 +63,8 @@ module fv_md_fin #(
   md_fin_flb_wr_addr,
   md_fin_flb_wr_data,
   md_fin_mb_valid,
+  md_fin_src_valid,
+  md_fin_cr_take,
   md_fin_hdr,
   md_fin_src,
   md_fin_fmr,
@@ -131,6 +133,8 @@ module fv_md_fin #(
   output reg [FV_BUF_W-1:0] md_fin_flb_wr_data;  // data
   // The MB in F
   output reg md_fin_mb_valid;  // source, results and context present
+  output wire md_fin_src_valid;  // source copy complete (the FLB half holds the source)
+  output wire md_fin_cr_take;  // the context response is taken in this cycle (md_nbr_cr_data)
   output wire [FV_FMH_W-1:0] md_fin_hdr;  // FV_FMH of the MB
   output wire [FV_SRCW_N*FV_BUF_W-1:0] md_fin_src;  // source, word w at [128 w +: 128]
   output wire [FV_FMR_ENTRIES*FV_FMR_W-1:0] md_fin_fmr;  // FMR entry e at [e FV_FMR_W +: ...]
@@ -205,7 +209,10 @@ module fv_md_fin #(
   wire                md_fin_copy_end = (md_fin_st_q == ST_LOAD) && (md_fin_t_q == T_REL);
 
   assign fme_md_hdr_ready = (md_fin_st_q == ST_FREE);
-  assign md_fin_hdr       = md_fin_hdr_q;
+  // The copy's last FLB write is in cycle 25; the counter rests at T_REL + 1 once it is done
+  assign md_fin_src_valid = (md_fin_st_q == ST_HOLD) ||
+      ((md_fin_st_q == ST_LOAD) && (md_fin_t_q == T_REL + 5'd1));
+  assign md_fin_hdr = md_fin_hdr_q;
 
   always @* begin
     md_fin_rd_en = (md_fin_st_q == ST_LOAD) && (md_fin_t_q >= 5'd1) && (md_fin_t_q <= T_SRC_LAST);
@@ -236,7 +243,11 @@ module fv_md_fin #(
             fme_md_rel  <= 1'b1;
             md_fin_rh_q <= !md_fin_rh_q;
           end
-          if ((md_fin_t_q == T_REL + 5'd1) && (md_fin_cx_q == CX_DONE)) begin
+          // Present from the cycle after both are complete: the context with its response
+          // transfer (captured at the same edge) or earlier
+          if ((md_fin_t_q == T_REL + 5'd1) && ((md_fin_cx_q == CX_DONE) ||
+                                               ((md_fin_cx_q == CX_RSP) && md_nbr_cr_valid)))
+          begin
             md_fin_st_q     <= ST_HOLD;
             md_fin_mb_valid <= 1'b1;
           end
@@ -322,6 +333,7 @@ module fv_md_fin #(
 
   assign md_nbr_cq_data  = md_fin_mbh;
   assign md_nbr_cr_ready = (md_fin_cx_q == CX_RSP);
+  assign md_fin_cr_take  = md_nbr_cr_valid && md_nbr_cr_ready;
   assign md_fin_ctx      = md_fin_ctx_q;
 
   always @(posedge clk or negedge rst_n) begin

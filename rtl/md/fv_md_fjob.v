@@ -31,6 +31,7 @@ module fv_md_fjob #(
   output reg  [          1:0] md_fj_job_px4,      // block origin in 4-pixel units (both lists)
   output reg  [          1:0] md_fj_job_py4,
   output reg  [          1:0] md_fj_job_h16,      // list l's job has 16 rows (else 8)
+  output reg  [          1:0] md_fj_job_w16,      // list l's job has 16 columns (else 8)
   output reg  [  2*MV2_W-1:0] md_fj_job_mv,       // MV of list l's job at [MV2_W l +: MV2_W]
   output reg  [      2*7-1:0] md_fj_job_sb,       // {slot, px2, py2, h16, w16, bi} of list l
   // Rows written (prediction store events)
@@ -169,6 +170,7 @@ module fv_md_fjob #(
       md_fj_lh16[kl] = md_fj_mrg[kl] ? 1'b1 : md_fj_h16;
       md_fj_lw16[kl] = md_fj_mrg[kl] ? 1'b1 : md_fj_w16;
       md_fj_job_h16[kl] = md_fj_lh16[kl];
+      md_fj_job_w16[kl] = md_fj_lw16[kl];
       md_fj_job_mv[MV2_W*kl+:MV2_W] = md_fj_mv_a[{md_fj_gs_q, md_fj_gk_q, kl == 1}];
       md_fj_job_sb[7*kl+:7] = {
         md_fj_gs_q,

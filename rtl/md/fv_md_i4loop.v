@@ -4,15 +4,16 @@
 //   and the block's reconstruction by fv_tq_blk4, forwarded to the blocks that follow.
 // Function: a fixed issue table (iss_lc): each block issues 19 cycles after the latest issue
 //   of the blocks it depends on, at most one block a cycle; neighbor samples come from line
-//   registers loaded from the context at start and written by each reconstruction, with the
-//   reconstruction forwarded to the block issued in the cycle it arrives. J_I4 is the
-//   saturating sum of the 16 J4 plus LR(QP, len_ue(mb_type of I_NxN)).
+//   registers loaded from the context (taken in loop cycle 5, which waits for md_i4_ctx_valid)
+//   and written by each reconstruction, forwarded to the block issued in the cycle it arrives.
+//   J_I4 is the saturating sum of the 16 J4 plus LR(QP, len_ue(mb_type of I_NxN)).
 // Latency: start accepted in cycle 0; block 0 issued in cycle 6, the last block in cycle 180,
 //   after which the loop accepts the next start (interval 181 cycles); md_i4_done_valid in
-//   cycle 188. Per block: issue 1, SATD4 4, compare and select 2, fv_tq_blk4 12 (= 19).
-// Handshakes: md_i4_start_valid/ready is a stream (ready from the state register only); the
-//   source read port returns the row one cycle after md_i4_src_rd_en; md_i4_blk_valid and
-//   md_i4_done_valid are one-cycle events without back-pressure.
+//   cycle 188 (loop cycles; cycle 5 lasts until the context is valid). Per block: issue 1,
+//   SATD4 4, compare and select 2, fv_tq_blk4 12 (= 19).
+// Handshakes: md_i4_start_valid/ready is a stream (ready from the state register only);
+//   md_i4_ctx_valid a level; the source read returns the row one cycle after md_i4_src_rd_en;
+//   md_i4_blk_valid and md_i4_done_valid are one-cycle events without back-pressure.
 // Reset: rst_n resets the state, counters and valids; datapath registers load with enables.
 module fv_md_i4loop (
   // Clock and reset
@@ -24,12 +25,14 @@ module fv_md_i4loop (
   input  wire [     5:0] md_i4_start_qp,     // QP_row
   input  wire [     1:0] md_i4_start_ft,     // frame type FV_FTYPE_*
   input  wire [     3:0] md_i4_start_avl,    // neighbor availability FV_AVL_* bits
-  input  wire [16*8-1:0] md_i4_start_top,    // B bottom row, luma (TOP)
-  input  wire [ 4*8-1:0] md_i4_start_trt,    // C bottom row, first 4 luma (TRT)
-  input  wire [   8-1:0] md_i4_start_tly,    // D bottom-right luma (TLY)
-  input  wire [16*8-1:0] md_i4_start_lft,    // A right column, luma, top down (LFT)
-  input  wire [ 4*4-1:0] md_i4_start_i4a,    // A right-column Intra4x4 modes, top down
-  input  wire [ 4*4-1:0] md_i4_start_i4b,    // B bottom-row Intra4x4 modes, left to right
+  // Context of the started MB, taken in loop cycle 5 (the loop waits there until it is valid)
+  input  wire            md_i4_ctx_valid,    // the context below belongs to the started MB
+  input  wire [16*8-1:0] md_i4_ctx_top,      // B bottom row, luma (TOP)
+  input  wire [ 4*8-1:0] md_i4_ctx_trt,      // C bottom row, first 4 luma (TRT)
+  input  wire [   8-1:0] md_i4_ctx_tly,      // D bottom-right luma (TLY)
+  input  wire [16*8-1:0] md_i4_ctx_lft,      // A right column, luma, top down (LFT)
+  input  wire [ 4*4-1:0] md_i4_ctx_i4a,      // A right-column Intra4x4 modes, top down
+  input  wire [ 4*4-1:0] md_i4_ctx_i4b,      // B bottom-row Intra4x4 modes, left to right
   // Source rows of the MB (FLB luma words 0..15)
   output reg             md_i4_src_rd_en,    // read strobe
   output reg  [     3:0] md_i4_src_rd_row,   // luma row
@@ -42,6 +45,9 @@ module fv_md_i4loop (
   // MB result event
   output reg             md_i4_done_valid,   // the 16th block is chosen (one cycle)
   output reg  [    19:0] md_i4_done_cost,    // J_I4
+  // Running sum: LR(QP, len_ue(mbt)) plus the J4 of the blocks chosen so far (from the
+  // cycle after each block event of the MB; it only grows)
+  output wire [    19:0] md_i4_acc_cost,
   output reg  [16*4-1:0] md_i4_done_i4m,     // Intra4x4PredMode, luma4x4BlkIdx order
   output reg  [16*4-1:0] md_i4_done_i4c      // coded modes (FV_I4C), luma4x4BlkIdx order
 );
@@ -53,6 +59,7 @@ module fv_md_i4loop (
   localparam [1:0] ST_RUN = 2'd1;  // loop cycles 1 .. LC_LAST
   localparam integer LC_W = 8;  // loop cycle counter
   localparam [LC_W-1:0] LC_LAST = 8'd180;  // issue cycle of the last block
+  localparam [LC_W-1:0] LC_CTX = 8'd5;  // the context is taken here (block 0 issues next)
   // Sideband of fv_tq_blk4: epoch and block position
   localparam integer TSB_W = 5;
   localparam integer NBLK = 16;
@@ -144,6 +151,9 @@ module fv_md_i4loop (
   reg             md_i4_epoch_q;
   wire            md_i4_start = md_i4_start_valid && md_i4_start_ready;
   wire            md_i4_run = (md_i4_st_q == ST_RUN);
+  // Cycle 5 waits for the context; block 0's source rows (cycles 1..4) are already read
+  wire            md_i4_at_ctx = md_i4_run && (md_i4_lc_q == LC_CTX);
+  wire            md_i4_ctx_take = md_i4_at_ctx && md_i4_ctx_valid;
 
   assign md_i4_start_ready = (md_i4_st_q == ST_IDLE);
 
@@ -162,7 +172,7 @@ module fv_md_i4loop (
       ST_RUN: begin
         if (md_i4_lc_q == LC_LAST) begin
           md_i4_st_nxt = ST_IDLE;
-        end else begin
+        end else if (!md_i4_at_ctx || md_i4_ctx_valid) begin
           md_i4_lc_nxt = md_i4_lc_q + 8'd1;
         end
       end
@@ -245,8 +255,10 @@ module fv_md_i4loop (
     if (md_i4_start) begin
       md_i4_qp_q  <= md_i4_start_qp;
       md_i4_avl_q <= md_i4_start_avl;
-      md_i4_i4a_q <= md_i4_start_i4a;
-      md_i4_i4b_q <= md_i4_start_i4b;
+    end
+    if (md_i4_ctx_take) begin
+      md_i4_i4a_q <= md_i4_ctx_i4a;
+      md_i4_i4b_q <= md_i4_ctx_i4b;
     end
   end
 
@@ -349,7 +361,8 @@ module fv_md_i4loop (
   reg     [ 16*8-1:0] md_i4_corn_nxt;
   integer             kl;
 
-  // Next state of the line registers: the context at start, else the arriving reconstruction.
+  // Next state of the line registers: the context when taken, else the arriving
+  // reconstruction (of this MB: its first one comes after block 0's issue, after the take).
   // The issue stage reads these next-state values, which forwards a reconstruction to the
   // block issued in the cycle it arrives.
   always @* begin
@@ -357,13 +370,13 @@ module fv_md_i4loop (
     md_i4_leftl_nxt = md_i4_leftl_q;
     md_i4_corn_nxt  = md_i4_corn_q;
     kl              = 0;
-    if (md_i4_start) begin
-      md_i4_topl_nxt         = {md_i4_start_trt, md_i4_start_top};
-      md_i4_leftl_nxt        = md_i4_start_lft;
-      md_i4_corn_nxt[0 +: 8] = md_i4_start_tly;
+    if (md_i4_ctx_take) begin
+      md_i4_topl_nxt         = {md_i4_ctx_trt, md_i4_ctx_top};
+      md_i4_leftl_nxt        = md_i4_ctx_lft;
+      md_i4_corn_nxt[0 +: 8] = md_i4_ctx_tly;
       for (kl = 1; kl < 4; kl = kl + 1) begin
-        md_i4_corn_nxt[kl*8 +: 8]     = md_i4_start_top[(4*kl-1)*8 +: 8];  // (x, 0)
-        md_i4_corn_nxt[(4*kl)*8 +: 8] = md_i4_start_lft[(4*kl-1)*8 +: 8];  // (0, y)
+        md_i4_corn_nxt[kl*8 +: 8]     = md_i4_ctx_top[(4*kl-1)*8 +: 8];  // (x, 0)
+        md_i4_corn_nxt[(4*kl)*8 +: 8] = md_i4_ctx_lft[(4*kl-1)*8 +: 8];  // (0, y)
       end
     end else if (md_i4_rec_wr) begin
       md_i4_topl_nxt[{1'b0, md_i4_rec_x, 5'd0} +: 32] = md_i4_rec_data[12*8 +: 32];  // bottom row
@@ -377,7 +390,7 @@ module fv_md_i4loop (
   end
 
   always @(posedge clk) begin
-    if (md_i4_start || md_i4_rec_wr) begin
+    if (md_i4_ctx_take || md_i4_rec_wr) begin
       md_i4_topl_q  <= md_i4_topl_nxt;
       md_i4_leftl_q <= md_i4_leftl_nxt;
       md_i4_corn_q  <= md_i4_corn_nxt;
@@ -608,6 +621,7 @@ module fv_md_i4loop (
   end
 
   reg [FV_COST_W-1:0] md_i4_jsum_q;
+  assign md_i4_acc_cost = md_i4_jsum_q;
   wire [FV_COST_W-1:0] md_i4_jbase = md_i4_cfirst ? md_i4_lrm : md_i4_jsum_q;
   wire [FV_COST_W:0] md_i4_jadd = {1'b0, md_i4_jbase} + {1'b0, md_i4_ccost};
   wire [FV_COST_W-1:0] md_i4_jsum_nxt = md_i4_jadd[FV_COST_W] ? FV_COST_MAX :

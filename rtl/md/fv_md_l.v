@@ -1,19 +1,19 @@
 // fv_md_l: the L sub-stage of mode decision (doc/md.rst, F to L handoff, L: Intra4x4 loop,
-//   L: decision and outputs): the two-entry F to L record FIFO, two decision slots, the
-//   Intra4x4 loop (fv_md_i4loop), the final comparison J_I4 < BJ and the output stage
-//   (fv_md_out: md to tq writes, FV_MDR, FV_NWM, Intra4x4 prediction buffer).
-// Function: an MB is popped into decision slot s (slots alternate) when the slot and its I4B
-//   half are free and, unless SKIP is set, the loop accepts a start in the same cycle. Its
-//   source copy is handed to fv_md_out in slot order when that stage owns a write half. The
-//   loop's block events write the I4B half of the oldest slot with a loop pending; its done
-//   event records J_I4 < BJ, I4C and I4M there. The decision of the oldest slot goes to
-//   fv_md_out once its copy was handed over and (SKIP or loop done): Intra4x4 wins when
-//   J_I4 < BJ, else F's best stands. FLB reads of the loop have priority over the copies.
-// Latency: pop in the cycle after the push at the earliest; loop done 188 cycles after the
-//   pop; decision in the cycle after; header as fv_md_out states. One loop MB every 181 cycles.
-// Handshakes: md_l_push, md_tq_hdr, md_nbr_wm are valid/ready streams (push ready from the
-//   FIFO state only); md_l_flb_rel pulses once per MB when its FLB half is no longer read;
-//   FLB read data one cycle after md_l_flb_rd_en.
+//   L: decision and outputs): the loop-start port and the two-entry result FIFO from F, two
+//   decision slots, the Intra4x4 loop (fv_md_i4loop), the final comparison J_I4 < BJ and the
+//   output stage (fv_md_out: md to tq writes, FV_MDR, FV_NWM, Intra4x4 prediction buffer).
+// Function: F starts an MB (FLB half, MBH, context) only while L can take it: the next
+//   decision slot and its I4B half free and the loop free; the loop starts in that cycle, for
+//   every MB. F's result (best, BJ, SKIP) goes to the oldest slot without one. The source copy
+//   is handed to fv_md_out in slot order when that stage owns a write half. The loop's block
+//   events write the I4B half of the oldest slot with a loop pending. The decision of the
+//   oldest slot goes to fv_md_out once its copy was handed over, its loop is done and its
+//   result is in: SKIP, else Intra4x4 when J_I4 < BJ, else F's best. Loop FLB reads first.
+// Latency: loop start in the start cycle; loop done 188 cycles later; decision in the cycle
+//   after the later of the loop and the result. One MB every 181 cycles.
+// Handshakes: md_l_st (ready from L's registers; F holds no valid without ready), md_l_push,
+//   md_tq_hdr, md_nbr_wm are valid/ready streams (push ready from FIFO state); md_l_flb_rel
+//   pulses once per MB when its FLB half is no longer read; FLB data one cycle after the read.
 // Reset: rst_n resets the FIFO, the slot and pointer state, the loop and fv_md_out.
 module fv_md_l #(
   parameter integer NUM_CH           = 8,
@@ -43,18 +43,22 @@ module fv_md_l #(
 ) (
   clk,
   rst_n,
+  md_l_st_valid,
+  md_l_st_ready,
+  md_l_st_half,
+  md_l_st_mbh,
+  md_l_ctx_valid,
+  md_l_ctx_i4a,
+  md_l_ctx_i4b,
+  md_l_ctx_top,
+  md_l_ctx_trt,
+  md_l_ctx_tly,
+  md_l_ctx_lft,
   md_l_push_valid,
   md_l_push_ready,
-  md_l_push_half,
   md_l_push_skip,
   md_l_push_best,
   md_l_push_bj,
-  md_l_push_i4a,
-  md_l_push_i4b,
-  md_l_push_top,
-  md_l_push_trt,
-  md_l_push_tly,
-  md_l_push_lft,
   md_l_flb_rd_en,
   md_l_flb_rd_addr,
   md_l_flb_rd_data,
@@ -113,35 +117,38 @@ module fv_md_l #(
   localparam [MD_PRED_W-1:0] MD_PRED_NONE = 2'd0;
   localparam [MD_PRED_W-1:0] MD_PRED_I16 = 2'd1;
   localparam [MD_PRED_W-1:0] MD_PRED_I4 = 2'd2;
-  // F to L record: {LFT, TLY, TRT, TOP, I4B, I4A, BJ, BEST (FV_MDR), SKIP, FLB half}
-  localparam integer FLR_HALF_LSB = 0;
-  localparam integer FLR_SKIP_LSB = FLR_HALF_LSB + 1;
+  // Loop-start record: {MBH, FLB half}
+  localparam integer FLS_HALF_LSB = 0;
+  localparam integer FLS_MBH_LSB = FLS_HALF_LSB + 1;
+  localparam integer MD_FLS_W = FLS_MBH_LSB + FV_MBH_W;
+  // Result record: {BJ, BEST (FV_MDR), SKIP}
+  localparam integer FLR_SKIP_LSB = 0;
   localparam integer FLR_BEST_LSB = FLR_SKIP_LSB + 1;
   localparam integer FLR_BJ_LSB = FLR_BEST_LSB + FV_MDR_W;
-  localparam integer FLR_I4A_LSB = FLR_BJ_LSB + FV_COST_W;
-  localparam integer FLR_I4B_LSB = FLR_I4A_LSB + MD_CTX_MODES_W;
-  localparam integer FLR_TOP_LSB = FLR_I4B_LSB + MD_CTX_MODES_W;
-  localparam integer FLR_TRT_LSB = FLR_TOP_LSB + MD_TOP_W;
-  localparam integer FLR_TLY_LSB = FLR_TRT_LSB + MD_TRT_W;
-  localparam integer FLR_LFT_LSB = FLR_TLY_LSB + MD_PIX_W;
-  localparam integer MD_FLR_W = FLR_LFT_LSB + MD_TOP_W;
+  localparam integer MD_FLR_W = FLR_BJ_LSB + FV_COST_W;
 
   // Clock and reset
   input wire clk;  // clock
   input wire rst_n;  // reset, active low, asynchronous
-  // F to L record (doc/md.rst, F to L handoff)
-  input wire md_l_push_valid;  // F pushes an MB
-  output wire md_l_push_ready;  // FIFO has room
-  input wire md_l_push_half;  // FLB half of the MB
-  input wire md_l_push_skip;  // 1: skip test passed, no loop
+  // F to L loop start (doc/md.rst, F to L handoff)
+  input wire md_l_st_valid;  // F starts an MB
+  output wire md_l_st_ready;  // slot, I4B half and loop free
+  input wire md_l_st_half;  // FLB half of the MB
+  input wire [FV_MBH_W-1:0] md_l_st_mbh;  // MB header (QP, FT, AVL for the loop)
+  // Context of the MB in F (the MB whose loop started last), valid from its response on
+  input wire md_l_ctx_valid;  // context present
+  input wire [MD_CTX_MODES_W-1:0] md_l_ctx_i4a;  // I4A of the context
+  input wire [MD_CTX_MODES_W-1:0] md_l_ctx_i4b;  // I4B of the context
+  input wire [MD_TOP_W-1:0] md_l_ctx_top;  // TOP
+  input wire [MD_TRT_W-1:0] md_l_ctx_trt;  // TRT
+  input wire [MD_PIX_W-1:0] md_l_ctx_tly;  // TLY
+  input wire [MD_TOP_W-1:0] md_l_ctx_lft;  // LFT
+  // F to L result
+  input wire md_l_push_valid;  // F has finished an MB
+  output wire md_l_push_ready;  // result FIFO has room
+  input wire md_l_push_skip;  // 1: skip test passed, the loop result is not used
   input wire [FV_MDR_W-1:0] md_l_push_best;  // F's best as FV_MDR (I16M, CIM: chosen modes)
   input wire [FV_COST_W-1:0] md_l_push_bj;  // cost of F's best
-  input wire [MD_CTX_MODES_W-1:0] md_l_push_i4a;  // I4A of the context
-  input wire [MD_CTX_MODES_W-1:0] md_l_push_i4b;  // I4B of the context
-  input wire [MD_TOP_W-1:0] md_l_push_top;  // TOP
-  input wire [MD_TRT_W-1:0] md_l_push_trt;  // TRT
-  input wire [MD_PIX_W-1:0] md_l_push_tly;  // TLY
-  input wire [MD_TOP_W-1:0] md_l_push_lft;  // LFT
   // FLB read port (source rows for the loop, copies for fv_md_out)
   output wire md_l_flb_rd_en;  // read strobe
   output wire [MD_FLB_AW-1:0] md_l_flb_rd_addr;  // {half, word}
@@ -168,24 +175,19 @@ module fv_md_l #(
   endgenerate
 
   // ---------------------------------------------------------------------------------------
-  // F to L record FIFO (two entries, flip-flops)
+  // Loop start and result FIFO (two entries, flip-flops)
   // ---------------------------------------------------------------------------------------
-  wire md_l_q_valid;
-  wire md_l_pop;
-  wire [MD_FLR_W-1:0] md_l_q_data;
-  wire [1:0] md_l_q_level;
-  wire [MD_FLR_W-1:0] md_l_push_rec = {
-    md_l_push_lft,
-    md_l_push_tly,
-    md_l_push_trt,
-    md_l_push_top,
-    md_l_push_i4b,
-    md_l_push_i4a,
-    md_l_push_bj,
-    md_l_push_best,
-    md_l_push_skip,
-    md_l_push_half
-  };
+  // The loop start is taken directly (no FIFO): F offers it only while md_l_st_ready, which
+  // depends on L's registers only, and the loop reads its fields in the same cycle
+  wire                md_l_pop;
+  wire [MD_FLS_W-1:0] md_l_st_rec = {md_l_st_mbh, md_l_st_half};
+  wire [MD_FLS_W-1:0] md_l_q_data = md_l_st_rec;
+
+  wire                md_l_r_valid;
+  wire                md_l_rpop;
+  wire [MD_FLR_W-1:0] md_l_r_data;
+  wire [         1:0] md_l_r_level;
+  wire [MD_FLR_W-1:0] md_l_push_rec = {md_l_push_bj, md_l_push_best, md_l_push_skip};
 
   fv_fifo_sync #(
     .WIDTH  (MD_FLR_W),
@@ -198,26 +200,29 @@ module fv_md_l #(
     .in_valid (md_l_push_valid),
     .in_ready (md_l_push_ready),
     .in_data  (md_l_push_rec),
-    .out_valid(md_l_q_valid),
-    .out_ready(md_l_pop),
-    .out_data (md_l_q_data),
-    .level    (md_l_q_level)
+    .out_valid(md_l_r_valid),
+    .out_ready(md_l_rpop),
+    .out_data (md_l_r_data),
+    .level    (md_l_r_level)
   );
 
-  wire md_l_q_half = md_l_q_data[FLR_HALF_LSB];
-  wire md_l_q_skip = md_l_q_data[FLR_SKIP_LSB];
-  wire [FV_MDR_W-1:0] md_l_q_best = md_l_q_data[FLR_BEST_LSB+:FV_MDR_W];
-  wire [FV_COST_W-1:0] md_l_q_bj = md_l_q_data[FLR_BJ_LSB+:FV_COST_W];
-  wire [FV_MBH_W-1:0] md_l_q_mbh = md_l_q_best[FV_MDR_MBH_LSB+:FV_MDR_MBH_W];
+  wire md_l_q_half = md_l_q_data[FLS_HALF_LSB];
+  wire [FV_MBH_W-1:0] md_l_q_mbh = md_l_q_data[FLS_MBH_LSB+:FV_MBH_W];
+  wire md_l_r_skip = md_l_r_data[FLR_SKIP_LSB];
+  wire [FV_MDR_W-1:0] md_l_r_best = md_l_r_data[FLR_BEST_LSB+:FV_MDR_W];
+  wire [FV_COST_W-1:0] md_l_r_bj = md_l_r_data[FLR_BJ_LSB+:FV_COST_W];
 
   // ---------------------------------------------------------------------------------------
-  // Decision slots: pop into slot md_l_sp_q, copies and decisions from slot md_l_dp_q
+  // Decision slots: starts into slot md_l_sp_q, results into md_l_bp_q, copies and decisions
+  // from md_l_cp_q and md_l_dp_q
   // ---------------------------------------------------------------------------------------
   reg [1:0] md_l_sv_q;  // slot holds an MB
   reg [1:0] md_l_sc_q;  // its source copy was handed to fv_md_out
   reg [1:0] md_l_lp_q;  // its loop is pending (started, not done)
   reg [1:0] md_l_ib_q;  // its I4B half is in use (until fv_md_out releases it)
+  reg [1:0] md_l_hb_q;  // its result (F's best) is in
   reg md_l_sp_q;  // next slot to fill
+  reg md_l_bp_q;  // next slot to receive a result
   reg md_l_cp_q;  // next slot to copy
   reg md_l_dp_q;  // next slot to decide
   reg md_l_rp_q;  // next I4B half to be released
@@ -225,9 +230,14 @@ module fv_md_l #(
   reg md_l_fh_q[0:1];  // FLB half
   reg [FV_MDR_W-1:0] md_l_best_q[0:1];  // F's best
   reg [FV_COST_W-1:0] md_l_bj_q[0:1];  // its cost
-  reg md_l_win_q[0:1];  // J_I4 < BJ
+  reg [19:0] md_l_ji4_q[0:1];  // J_I4
+  reg md_l_win_q[0:1];  // J_I4 < BJ, valid once both are in
   reg [MD_I4M_N*FV_I4C_W-1:0] md_l_i4c_q[0:1];  // coded modes
   reg [MD_I4M_N*FV_I4M_W-1:0] md_l_i4m_q[0:1];  // chosen modes
+  reg [3:0] md_l_stp_q[0:1];  // Intra4x4 block rows whose four blocks are chosen (in I4B)
+  reg md_l_lost_q[0:1];  // the running J_I4 has reached BJ: Intra4x4 cannot win
+  reg md_l_bev_q;  // a block event of the loop's MB was in the previous cycle
+  reg md_l_bevs_q;  // its slot
 
   wire md_i4_start_ready;
   wire md_i4_src_rd_en;
@@ -238,6 +248,7 @@ module fv_md_l #(
   wire [16*MD_PIX_W-1:0] md_i4_blk_pred;
   wire md_i4_done_valid;
   wire [19:0] md_i4_done_cost;
+  wire [19:0] md_i4_acc_cost;
   wire [16*4-1:0] md_i4_done_i4m;
   wire [16*4-1:0] md_i4_done_i4c;
   wire md_out_src_ready;
@@ -246,31 +257,51 @@ module fv_md_l #(
   wire md_out_flb_rd_en;
   wire [MD_FLB_AW-1:0] md_out_flb_rd_addr;
 
-  // Pop: slot free, its I4B half free, and the loop free unless the MB skips
+  // Start: slot free, its I4B half free, and the loop free (every MB runs the loop)
   wire md_l_slot_free = !md_l_sv_q[md_l_sp_q] && !md_l_ib_q[md_l_sp_q];
-  assign md_l_pop = md_l_q_valid && md_l_slot_free && (md_l_q_skip || md_i4_start_ready);
-  wire md_i4_start_valid = md_l_pop && !md_l_q_skip;
+  assign md_l_st_ready = md_l_slot_free && md_i4_start_ready;
+  assign md_l_pop      = md_l_st_valid && md_l_st_ready;
+  wire md_i4_start_valid = md_l_pop;
+
+  // Result: into the oldest slot that holds an MB without its result (results come in
+  // coding order, as the starts do)
+  assign md_l_rpop = md_l_r_valid && md_l_sv_q[md_l_bp_q] && !md_l_hb_q[md_l_bp_q];
 
   // The loop's MB: the oldest slot with a loop pending
   wire md_l_ls = md_l_lp_q[md_l_dp_q] ? md_l_dp_q : !md_l_dp_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      md_l_bev_q  <= 1'b0;
+      md_l_bevs_q <= 1'b0;
+    end else begin
+      md_l_bev_q  <= md_i4_blk_valid;
+      md_l_bevs_q <= md_l_ls;
+    end
+  end
 
   // Copy handoff in slot order
   wire md_out_src_valid = md_l_sv_q[md_l_cp_q] && !md_l_sc_q[md_l_cp_q];
   wire md_l_src_fire = md_out_src_valid && md_out_src_ready;
 
   // Decision of the oldest slot
-  wire md_out_dec_valid = md_l_sv_q[md_l_dp_q] && md_l_sc_q[md_l_dp_q] && !md_l_lp_q[md_l_dp_q];
+  wire md_out_dec_valid = md_l_sv_q[md_l_dp_q] && md_l_sc_q[md_l_dp_q] &&
+      !md_l_lp_q[md_l_dp_q] && md_l_hb_q[md_l_dp_q];
   wire md_l_dec_fire = md_out_dec_valid && md_out_dec_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       md_l_sp_q <= 1'b0;
+      md_l_bp_q <= 1'b0;
       md_l_cp_q <= 1'b0;
       md_l_dp_q <= 1'b0;
       md_l_rp_q <= 1'b0;
     end else begin
       if (md_l_pop) begin
         md_l_sp_q <= !md_l_sp_q;
+      end
+      if (md_l_rpop) begin
+        md_l_bp_q <= !md_l_bp_q;
       end
       if (md_l_src_fire) begin
         md_l_cp_q <= !md_l_cp_q;
@@ -288,26 +319,35 @@ module fv_md_l #(
   generate
     for (gs = 0; gs < 2; gs = gs + 1) begin : g_slot
       wire pop_here = md_l_pop && (md_l_sp_q == gs[0]);
+      wire res_here = md_l_rpop && (md_l_bp_q == gs[0]);
       wire done_here = md_i4_done_valid && (md_l_ls == gs[0]);
+      // The last block of block row y is (3, y): luma4x4BlkIdx 5, 7, 13, 15
+      wire blk_here = md_i4_blk_valid && (md_l_ls == gs[0]) && md_i4_blk_idx[2] && md_i4_blk_idx[0];
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           md_l_sv_q[gs] <= 1'b0;
           md_l_sc_q[gs] <= 1'b0;
           md_l_lp_q[gs] <= 1'b0;
           md_l_ib_q[gs] <= 1'b0;
+          md_l_hb_q[gs] <= 1'b0;
         end else begin
           if (pop_here) begin
             md_l_sv_q[gs] <= 1'b1;
             md_l_sc_q[gs] <= 1'b0;
-            md_l_lp_q[gs] <= !md_l_q_skip;
+            md_l_lp_q[gs] <= 1'b1;
             md_l_ib_q[gs] <= 1'b1;
+            md_l_hb_q[gs] <= 1'b0;
           end else begin
             if (md_l_dec_fire && (md_l_dp_q == gs[0])) begin
               md_l_sv_q[gs] <= 1'b0;
               md_l_sc_q[gs] <= 1'b0;
+              md_l_hb_q[gs] <= 1'b0;
             end
             if (md_l_src_fire && (md_l_cp_q == gs[0])) begin
               md_l_sc_q[gs] <= 1'b1;
+            end
+            if (res_here) begin
+              md_l_hb_q[gs] <= 1'b1;
             end
             if (done_here) begin
               md_l_lp_q[gs] <= 1'b0;
@@ -318,17 +358,40 @@ module fv_md_l #(
           end
         end
       end
+      // J_I4 < BJ is registered when the later of the two arrives (the same cycle for both)
       always @(posedge clk) begin
         if (pop_here) begin
-          md_l_sk_q[gs]   <= md_l_q_skip;
-          md_l_fh_q[gs]   <= md_l_q_half;
-          md_l_best_q[gs] <= md_l_q_best;
-          md_l_bj_q[gs]   <= md_l_q_bj;
+          md_l_fh_q[gs] <= md_l_q_half;
+        end
+        // J_I4 only grows: once the running sum after a block event reaches BJ, the loop's
+        // MB cannot win with Intra4x4 (J_I4 < BJ fails)
+        if (pop_here) begin
+          md_l_lost_q[gs] <= 1'b0;
+        end else if (md_l_bev_q && (md_l_bevs_q == gs[0]) && md_l_hb_q[gs] &&
+                     (md_i4_acc_cost >= md_l_bj_q[gs])) begin
+          md_l_lost_q[gs] <= 1'b1;
+        end
+        if (pop_here) begin
+          md_l_stp_q[gs] <= 4'b0000;
+        end else if (blk_here) begin
+          md_l_stp_q[gs][{md_i4_blk_idx[3], md_i4_blk_idx[1]}] <= 1'b1;
+        end
+        if (res_here) begin
+          md_l_sk_q[gs]   <= md_l_r_skip;
+          md_l_best_q[gs] <= md_l_r_best;
+          md_l_bj_q[gs]   <= md_l_r_bj;
         end
         if (done_here) begin
-          md_l_win_q[gs] <= (md_i4_done_cost < md_l_bj_q[gs]);
+          md_l_ji4_q[gs] <= md_i4_done_cost;
           md_l_i4c_q[gs] <= md_i4_done_i4c;
           md_l_i4m_q[gs] <= md_i4_done_i4m;
+        end
+        if (done_here && res_here) begin
+          md_l_win_q[gs] <= (md_i4_done_cost < md_l_r_bj);
+        end else if (done_here) begin
+          md_l_win_q[gs] <= (md_i4_done_cost < md_l_bj_q[gs]);
+        end else if (res_here) begin
+          md_l_win_q[gs] <= (md_l_ji4_q[gs] < md_l_r_bj);
         end
       end
     end
@@ -345,12 +408,13 @@ module fv_md_l #(
     .md_i4_start_qp   (md_l_q_mbh[FV_MBH_QP_LSB+:FV_MBH_QP_W]),
     .md_i4_start_ft   (md_l_q_mbh[FV_MBH_FT_LSB+:FV_MBH_FT_W]),
     .md_i4_start_avl  (md_l_q_mbh[FV_MBH_AVL_LSB+:FV_MBH_AVL_W]),
-    .md_i4_start_top  (md_l_q_data[FLR_TOP_LSB+:MD_TOP_W]),
-    .md_i4_start_trt  (md_l_q_data[FLR_TRT_LSB+:MD_TRT_W]),
-    .md_i4_start_tly  (md_l_q_data[FLR_TLY_LSB+:MD_PIX_W]),
-    .md_i4_start_lft  (md_l_q_data[FLR_LFT_LSB+:MD_TOP_W]),
-    .md_i4_start_i4a  (md_l_q_data[FLR_I4A_LSB+:MD_CTX_MODES_W]),
-    .md_i4_start_i4b  (md_l_q_data[FLR_I4B_LSB+:MD_CTX_MODES_W]),
+    .md_i4_ctx_valid  (md_l_ctx_valid),
+    .md_i4_ctx_top    (md_l_ctx_top),
+    .md_i4_ctx_trt    (md_l_ctx_trt),
+    .md_i4_ctx_tly    (md_l_ctx_tly),
+    .md_i4_ctx_lft    (md_l_ctx_lft),
+    .md_i4_ctx_i4a    (md_l_ctx_i4a),
+    .md_i4_ctx_i4b    (md_l_ctx_i4b),
     .md_i4_src_rd_en  (md_i4_src_rd_en),
     .md_i4_src_rd_row (md_i4_src_rd_row),
     .md_i4_src_rd_data(md_l_flb_rd_data),
@@ -360,6 +424,7 @@ module fv_md_l #(
     .md_i4_blk_pred   (md_i4_blk_pred),
     .md_i4_done_valid (md_i4_done_valid),
     .md_i4_done_cost  (md_i4_done_cost),
+    .md_i4_acc_cost   (md_i4_acc_cost),
     .md_i4_done_i4m   (md_i4_done_i4m),
     .md_i4_done_i4c   (md_i4_done_i4c)
   );
@@ -433,6 +498,11 @@ module fv_md_l #(
     end
   end
 
+  // Early prediction copies: F's best is Intra16x16 and the MB does not skip, so the winner
+  // is intra (Intra16x16 or Intra4x4) whatever J_I4 turns out to be
+  wire md_l_e_valid = md_l_sv_q[md_l_dp_q] && md_l_hb_q[md_l_dp_q] && !md_l_sk_q[md_l_dp_q] &&
+      (md_l_d_bmbk == FV_MBK_I16);
+
   always @* begin
     if (md_l_d_i4) begin
       md_l_d_pred = MD_PRED_I4;
@@ -472,40 +542,44 @@ module fv_md_l #(
     .FRAMES_IN_FLIGHT(FRAMES_IN_FLIGHT),
     .FME_EN          (FME_EN)
   ) u_out (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .md_out_flb_rd_en  (md_out_flb_rd_en),
-    .md_out_flb_rd_addr(md_out_flb_rd_addr),
-    .md_out_flb_busy   (md_i4_src_rd_en),
-    .md_out_flb_rd_data(md_l_flb_rd_data),
-    .md_out_flb_rel    (md_l_flb_rel),
-    .md_out_i4w_en     (md_i4_blk_valid),
-    .md_out_i4w_half   (md_l_ls),
-    .md_out_i4w_idx    (md_i4_blk_idx),
-    .md_out_i4w_data   (md_i4_blk_pred),
-    .md_out_i4b_rel    (md_out_i4b_rel),
-    .md_out_src_valid  (md_out_src_valid),
-    .md_out_src_ready  (md_out_src_ready),
-    .md_out_src_half   (md_l_fh_q[md_l_cp_q]),
-    .md_out_dec_valid  (md_out_dec_valid),
-    .md_out_dec_ready  (md_out_dec_ready),
-    .md_out_dec_pred   (md_l_d_pred),
-    .md_out_dec_i4half (md_l_dp_q),
-    .md_out_dec_mdr    (md_l_d_mdr),
-    .md_out_dec_nwm    (md_l_d_nwm),
-    .md_tq_wr_en       (md_tq_wr_en),
-    .md_tq_wr_half     (md_tq_wr_half),
-    .md_tq_wr_addr     (md_tq_wr_addr),
-    .md_tq_wr_data     (md_tq_wr_data),
-    .md_tq_hdr_valid   (md_tq_hdr_valid),
-    .md_tq_hdr_ready   (md_tq_hdr_ready),
-    .md_tq_hdr_data    (md_tq_hdr_data),
-    .md_tq_rel         (md_tq_rel),
-    .md_nbr_wm_valid   (md_nbr_wm_valid),
-    .md_nbr_wm_ready   (md_nbr_wm_ready),
-    .md_nbr_wm_data    (md_nbr_wm_data)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .md_out_flb_rd_en   (md_out_flb_rd_en),
+    .md_out_flb_rd_addr (md_out_flb_rd_addr),
+    .md_out_flb_busy    (md_i4_src_rd_en),
+    .md_out_flb_rd_data (md_l_flb_rd_data),
+    .md_out_flb_rel     (md_l_flb_rel),
+    .md_out_i4w_en      (md_i4_blk_valid),
+    .md_out_i4w_half    (md_l_ls),
+    .md_out_i4w_idx     (md_i4_blk_idx),
+    .md_out_i4w_data    (md_i4_blk_pred),
+    .md_out_i4b_rel     (md_out_i4b_rel),
+    .md_out_src_valid   (md_out_src_valid),
+    .md_out_src_ready   (md_out_src_ready),
+    .md_out_src_half    (md_l_fh_q[md_l_cp_q]),
+    .md_out_dec_valid   (md_out_dec_valid),
+    .md_out_dec_ready   (md_out_dec_ready),
+    .md_out_dec_pred    (md_l_d_pred),
+    .md_out_dec_i4half  (md_l_dp_q),
+    .md_out_dec_mdr     (md_l_d_mdr),
+    .md_out_dec_nwm     (md_l_d_nwm),
+    .md_out_early_valid (md_l_e_valid),
+    .md_out_early_strips(md_l_stp_q[md_l_dp_q]),
+    .md_out_early_i16   (md_l_lost_q[md_l_dp_q]),
+    .md_out_early_i4half(md_l_dp_q),
+    .md_tq_wr_en        (md_tq_wr_en),
+    .md_tq_wr_half      (md_tq_wr_half),
+    .md_tq_wr_addr      (md_tq_wr_addr),
+    .md_tq_wr_data      (md_tq_wr_data),
+    .md_tq_hdr_valid    (md_tq_hdr_valid),
+    .md_tq_hdr_ready    (md_tq_hdr_ready),
+    .md_tq_hdr_data     (md_tq_hdr_data),
+    .md_tq_rel          (md_tq_rel),
+    .md_nbr_wm_valid    (md_nbr_wm_valid),
+    .md_nbr_wm_ready    (md_nbr_wm_ready),
+    .md_nbr_wm_data     (md_nbr_wm_data)
   );
 
-  wire unused_l = |{md_l_q_level, md_i4_blk_mode, md_l_q_mbh};
+  wire unused_l = |{md_l_r_level, md_i4_blk_mode, md_l_q_mbh};
 
 endmodule

@@ -1,22 +1,22 @@
 // fv_md_out: output stage of mode decision's L sub-stage (doc/md.rst, L: decision and outputs,
 //   L sub-stage as built): the md to tq ping-pong writer, the FV_MDR header, the FV_NWM
 //   write-back and the Intra4x4 prediction buffer (I4B: per block column a RAM of 2 x 4 blocks).
-// Function: a source job (FLB half) copies FLB words 0..23 of that half to md to tq words 0..23
-//   of the write half wh; it is taken only while md owns wh (free count >= 1, no header
-//   pending). A decision then carries the FV_MDR header, the FV_NWM record and the prediction
-//   kind: I16 copies FLB words 24..47; I4 copies the 16 I4B luma rows (one row from the four
-//   column RAMs a cycle) to words 24..39 and FLB words 40..47; NONE (inter, skip) copies
-//   nothing. FLB reads wait while md_out_flb_busy is high (the loop reads FLB in that cycle).
+// Function: a source job copies FLB words 0..23 of its half to md to tq words 0..23 of the
+//   write half wh, taken only while md owns wh. Prediction words 24..47 go in groups of four
+//   (luma block rows 0..3, chroma 40..43, 44..47). While the MB waits for its decision and L
+//   reports it intra for certain (early), its chroma groups (FLB) and its completed Intra4x4
+//   block rows (I4B), or its Intra16x16 luma (FLB) once Intra4x4 cannot win, are copied; the
+//   decision copies what remains of its kind (I4: Intra4x4 rows, I16: Intra16x16 luma, and the
+//   chroma groups not yet written; NONE, inter or skip: nothing). FLB reads wait while md_out_flb_busy is high (loop reads).
 // Latency: one word per cycle without FLB contention; a write is presented two cycles after its
-//   read; md_tq_hdr_valid rises the cycle after the last write (decision + 27 for I16 or I4,
-//   decision + 2 for NONE); md_nbr_wm_valid rises the cycle after the decision transfer.
-// Handshakes: md_out_src, md_out_dec, md_tq_hdr and md_nbr_wm are valid/ready streams; the
-//   outputs toward tq and nbr and both readies come from registers; the FLB read strobe follows
-//   md_out_flb_busy in the same cycle. md_out_flb_rel pulses once per decision after the MB's
-//   last FLB read; md_out_i4b_rel once per decision after the last I4B read (at the decision
-//   for NONE and I16). md_tq_rel is tq's release pulse.
-// Reset: rst_n resets state, counters, halves, free count and valids; data registers use
-//   enables.
+//   read; md_tq_hdr_valid rises the cycle after the last write (decision + 1 without a group
+//   left and no write in flight, up to decision + 27 for a full copy); md_nbr_wm_valid the
+//   cycle after the decision transfer.
+// Handshakes: md_out_src, md_out_dec, md_tq_hdr and md_nbr_wm are valid/ready streams (readies
+//   from registers); md_out_flb_rel and md_out_i4b_rel pulse once per decision after the MB's
+//   last read of that buffer (at the decision when it reads the buffer no more); md_tq_rel is
+//   tq's release pulse. FLB read strobe combinational from md_out_flb_busy.
+// Reset: rst_n resets state, counters, group flags, halves, free count and valids.
 module fv_md_out #(
   parameter integer NUM_CH           = 8,
   parameter integer MAX_WIDTH        = 4096,
@@ -64,6 +64,10 @@ module fv_md_out #(
   md_out_dec_i4half,
   md_out_dec_mdr,
   md_out_dec_nwm,
+  md_out_early_valid,
+  md_out_early_strips,
+  md_out_early_i16,
+  md_out_early_i4half,
   md_tq_wr_en,
   md_tq_wr_half,
   md_tq_wr_addr,
@@ -113,11 +117,10 @@ module fv_md_out #(
   // holding the 16 samples of block (x, y), sample (i, j) at [8 (4 j + i) +: 8]
   localparam integer MD_I4B_AW = 3;
   localparam integer MD_I4B_COLS = 4;
-  localparam integer MD_I4B_ROW_W = 4;  // luma row of the MB
   localparam integer MD_I4_SEG_W = 32;  // one block row: four samples
   // Prediction kind of a decision
   localparam integer MD_PRED_W = 2;
-  localparam [MD_PRED_W-1:0] MD_PRED_NONE = 2'd0;  // inter or skip: source only
+  // (encoding 0: inter or skip, source only)
   localparam [MD_PRED_W-1:0] MD_PRED_I16 = 2'd1;  // luma and chroma prediction from FLB
   localparam [MD_PRED_W-1:0] MD_PRED_I4 = 2'd2;  // luma from I4B, chroma from FLB
 
@@ -147,6 +150,11 @@ module fv_md_out #(
   input wire md_out_dec_i4half;  // I4B half of the MB
   input wire [FV_MDR_W-1:0] md_out_dec_mdr;  // FV_MDR header
   input wire [FV_NWM_W-1:0] md_out_dec_nwm;  // FV_NWM write-back
+  // Early prediction copies of the MB waiting for its decision (intra winner certain)
+  input wire md_out_early_valid;  // the MB will be intra; its FLB prediction words are in
+  input wire [3:0] md_out_early_strips;  // Intra4x4 strips (block rows) whose blocks are in I4B
+  input wire md_out_early_i16;  // Intra4x4 cannot win: the winner is Intra16x16
+  input wire md_out_early_i4half;  // its I4B half
   // md to tq handoff (doc/interfaces.rst, Stage handoff; FV_MDB map)
   output reg md_tq_wr_en;  // buffer write strobe
   output reg md_tq_wr_half;  // half written (wh)
@@ -180,13 +188,16 @@ module fv_md_out #(
   localparam integer WW = FV_MDB_AW;
   localparam [WW-1:0] W_SRC_LAST = 6'd23;  // last source word
   localparam [WW-1:0] W_PRED0 = 6'd24;  // first prediction word
-  localparam [WW-1:0] W_CHR0 = 6'd40;  // first chroma prediction word
-  localparam [WW-1:0] W_LAST = 6'd47;  // last prediction word
+  // Prediction groups of four words: luma block rows 0..3, chroma 4 and 5
+  localparam integer NGRP = 6;
+  localparam [NGRP-1:0] G_LUMA = 6'b001111;
+  localparam [NGRP-1:0] G_CHROMA = 6'b110000;
+  localparam [NGRP-1:0] G_ONE = 6'b000001;
   // Free-count width (0..2)
   localparam integer FC_W = 2;
 
   reg  [     ST_W-1:0] md_out_st_q;
-  reg  [       WW-1:0] md_out_w_q;  // next word to read
+  reg  [       WW-1:0] md_out_w_q;  // next source word to read
   reg                  md_out_fh_q;  // FLB half of the MB
   reg                  md_out_ih_q;  // I4B half of the MB
   reg  [MD_PRED_W-1:0] md_out_pred_q;  // prediction kind of the MB
@@ -199,33 +210,87 @@ module fv_md_out #(
   reg                  md_out_rs_q;  // that read was from I4B
   reg  [       WW-1:0] md_out_rw_q;  // its word
   reg  [          1:0] md_out_rj_q;  // its row within the block row (I4B reads)
+  // Prediction groups: group g is words 24 + 4 g .. 27 + 4 g (0..3 luma block rows, 4 and 5
+  // chroma); a group is copied whole, four reads in consecutive read slots
+  reg                  md_out_gact_q;  // a group copy is in progress
+  reg  [          2:0] md_out_g_q;  // its group
+  reg  [          1:0] md_out_gw_q;  // its next word
+  reg  [          3:0] md_out_wl4_q;  // luma groups holding Intra4x4 rows
+  reg  [          3:0] md_out_wl16_q;  // luma groups holding the Intra16x16 prediction
+  reg  [          1:0] md_out_wc_q;  // chroma groups written
+  reg                  md_out_gs4_q;  // the group in progress reads I4B
+  reg  [     NGRP-1:0] md_out_todo_q;  // groups the decision still has to copy
+  reg                  md_out_li4_q;  // luma groups of the decision come from I4B
 
   wire                 md_out_src_fire = md_out_src_valid && md_out_src_ready;
   wire                 md_out_dec_fire = md_out_dec_valid && md_out_dec_ready;
   wire                 md_out_hdr_fire = md_tq_hdr_valid && md_tq_hdr_ready;
 
   assign md_out_src_ready = (md_out_st_q == ST_IDLE) && (md_out_free_q != {FC_W{1'b0}});
-  assign md_out_dec_ready = (md_out_st_q == ST_WDEC) && !md_nbr_wm_valid;
+  // The decision waits for a group copy in progress to end
+  assign md_out_dec_ready = (md_out_st_q == ST_WDEC) && !md_nbr_wm_valid && !md_out_gact_q;
   assign md_tq_hdr_data   = md_out_mdr_q;
   assign md_nbr_wm_data   = md_out_nwm_q;
 
   // ---------------------------------------------------------------------------------------
-  // Read selection: I4 luma rows come from I4B, every other word from FLB
+  // Groups the decision copies: Intra4x4 every group not yet written (luma from I4B);
+  // Intra16x16 the four luma groups (from FLB, replacing early Intra4x4 rows) and the chroma
+  // groups not yet written; NONE nothing. The unused encoding 3 is rejected by the checker.
   // ---------------------------------------------------------------------------------------
-  // Decisions with a prediction to copy; the unused encoding 3 is rejected by the checker
-  wire md_out_dec_has_pred = (md_out_dec_pred != MD_PRED_NONE);
-  wire md_out_pred_i4 = (md_out_pred_q == MD_PRED_I4) || (md_out_pred_q != MD_PRED_I16);
-  wire md_out_copy = (md_out_st_q == ST_SRC) || (md_out_st_q == ST_PRED);
-  wire md_out_rd_i4b = (md_out_st_q == ST_PRED) && md_out_pred_i4 && (md_out_w_q < W_CHR0);
-  wire md_out_rd_go = md_out_copy && (md_out_rd_i4b || !md_out_flb_busy);
-  wire md_out_rd_last = md_out_rd_go &&
-      (((md_out_st_q == ST_SRC) && (md_out_w_q == W_SRC_LAST)) ||
-       ((md_out_st_q == ST_PRED) && (md_out_w_q == W_LAST)));
-  wire [WW-1:0] md_out_i4row = md_out_w_q - W_PRED0;  // 0..15 while an I4B row is read
-  wire unused_i4row = |md_out_i4row[WW-1:MD_I4B_ROW_W];
+  wire md_out_dec_i4 = (md_out_dec_pred == MD_PRED_I4);
+  wire md_out_dec_i16 = (md_out_dec_pred == MD_PRED_I16);
+  wire [NGRP-1:0] md_out_dec_todo = md_out_dec_i4 ? {~md_out_wc_q, ~md_out_wl4_q} :
+      md_out_dec_i16 ? {~md_out_wc_q, ~md_out_wl16_q} : {NGRP{1'b0}};
+  wire [NGRP-1:0] md_out_dec_flbm = md_out_dec_i16 ? {NGRP{1'b1}} :
+      md_out_dec_i4 ? G_CHROMA : {NGRP{1'b0}};
+  wire [NGRP-1:0] md_out_dec_i4bm = md_out_dec_i4 ? G_LUMA : {NGRP{1'b0}};
+  wire md_out_dec_has_pred = (md_out_dec_todo != {NGRP{1'b0}});
+
+  // ---------------------------------------------------------------------------------------
+  // Read selection: the source copy (FLB 0..23), else the current or next group: early
+  // groups while waiting for the decision (Intra4x4 rows from I4B, chroma from FLB), the
+  // decision's groups after it. FLB reads wait while md_out_flb_busy is high.
+  // ---------------------------------------------------------------------------------------
+  wire md_out_wdec = (md_out_st_q == ST_WDEC);
+  wire md_out_ppred = (md_out_st_q == ST_PRED);
+  wire [NGRP-1:0] md_out_early = !md_out_early_valid ? {NGRP{1'b0}} :
+      md_out_early_i16 ? {~md_out_wc_q, ~md_out_wl16_q} :
+      {~md_out_wc_q, md_out_early_strips & ~md_out_wl4_q};
+  wire [NGRP-1:0] md_out_cand = (md_out_wdec && !md_out_dec_fire) ? md_out_early :
+      md_out_ppred ? md_out_todo_q : {NGRP{1'b0}};
+  reg [2:0] md_out_low;  // lowest candidate group
+  integer kg;
+  always @* begin
+    md_out_low = 3'd0;
+    for (kg = NGRP - 1; kg >= 0; kg = kg - 1) begin
+      if (md_out_cand[kg]) begin
+        md_out_low = kg[2:0];
+      end
+    end
+  end
+  wire [2:0] md_out_gsel = md_out_gact_q ? md_out_g_q : md_out_low;
+  wire [1:0] md_out_gwe = md_out_gact_q ? md_out_gw_q : 2'd0;
+  wire md_out_gon = md_out_gact_q || (md_out_cand != {NGRP{1'b0}});
+  // Luma groups come from I4B while early (unless Intra4x4 cannot win) and for an Intra4x4
+  // decision; a group keeps its source to its end
+  wire md_out_g_i4b = md_out_gact_q ? md_out_gs4_q : !md_out_gsel[2] &&
+      (md_out_wdec ? !md_out_early_i16 : md_out_li4_q);
+  wire md_out_src_go = (md_out_st_q == ST_SRC) && !md_out_flb_busy;
+  wire md_out_grp_go = md_out_gon && (md_out_wdec || md_out_ppred) &&
+      (md_out_g_i4b || !md_out_flb_busy);
+  wire md_out_rd_go = md_out_src_go || md_out_grp_go;
+  wire md_out_rd_i4b = md_out_grp_go && md_out_g_i4b;
+  wire md_out_g_end = md_out_grp_go && (md_out_gwe == 2'd3);
+  wire [NGRP-1:0] md_out_gbit = G_ONE << md_out_gsel;
+  wire [NGRP-1:0] md_out_todo_rest = md_out_todo_q & ~md_out_gbit;
+  wire md_out_src_last = md_out_src_go && (md_out_w_q == W_SRC_LAST);
+  wire md_out_pred_last = md_out_ppred && md_out_g_end && (md_out_todo_rest == {NGRP{1'b0}});
+  wire [WW-1:0] md_out_gword = W_PRED0 + {1'b0, md_out_gsel, md_out_gwe};
+  wire [WW-1:0] md_out_rd_word = md_out_src_go ? md_out_w_q : md_out_gword;
+  wire md_out_ih = md_out_wdec ? md_out_early_i4half : md_out_ih_q;
 
   assign md_out_flb_rd_en   = md_out_rd_go && !md_out_rd_i4b;
-  assign md_out_flb_rd_addr = {md_out_fh_q, md_out_w_q};
+  assign md_out_flb_rd_addr = {md_out_fh_q, md_out_rd_word};
 
   // Block position of the written block: luma4x4BlkIdx = {y[1], x[1], y[0], x[0]}
   wire [1:0] md_out_i4w_x = {md_out_i4w_idx[2], md_out_i4w_idx[0]};
@@ -245,8 +310,8 @@ module fv_md_out #(
         .wr_en  (md_out_i4w_en && (md_out_i4w_x == gx[1:0])),
         .wr_addr({md_out_i4w_half, md_out_i4w_y}),
         .wr_data(md_out_i4w_data),
-        .rd_en  (md_out_rd_go && md_out_rd_i4b),
-        .rd_addr({md_out_ih_q, md_out_i4row[3:2]}),
+        .rd_en  (md_out_rd_i4b),
+        .rd_addr({md_out_ih, md_out_gsel[1:0]}),
         .rd_data(md_out_i4b_col[gx])
       );
       // Row j of block (x, y) is samples 4 x .. 4 x + 3 of luma row 4 y + j
@@ -257,7 +322,7 @@ module fv_md_out #(
   endgenerate
 
   // ---------------------------------------------------------------------------------------
-  // Control: states and word counter
+  // Control: states, source word counter, group copies
   // ---------------------------------------------------------------------------------------
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -272,23 +337,22 @@ module fv_md_out #(
           end
         end
         ST_SRC: begin
-          if (md_out_rd_last) begin
+          if (md_out_src_last) begin
             md_out_st_q <= ST_WDEC;
-          end else if (md_out_rd_go) begin
+          end else if (md_out_src_go) begin
             md_out_w_q <= md_out_w_q + 6'd1;
           end
         end
         ST_WDEC: begin
+          // Without a group left to copy the header follows the last write in flight (the
+          // last one, if any, is presented in this cycle when no read was issued before)
           if (md_out_dec_fire) begin
-            md_out_st_q <= md_out_dec_has_pred ? ST_PRED : ST_DRAIN;
-            md_out_w_q  <= W_PRED0;
+            md_out_st_q <= md_out_dec_has_pred ? ST_PRED : (md_out_rv_q ? ST_DRAIN : ST_HDR);
           end
         end
         ST_PRED: begin
-          if (md_out_rd_last) begin
+          if (md_out_pred_last) begin
             md_out_st_q <= ST_DRAIN;
-          end else if (md_out_rd_go) begin
-            md_out_w_q <= md_out_w_q + 6'd1;
           end
         end
         ST_DRAIN: begin
@@ -307,6 +371,43 @@ module fv_md_out #(
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      md_out_gact_q <= 1'b0;
+      md_out_g_q    <= 3'd0;
+      md_out_gw_q   <= 2'd0;
+      md_out_wl4_q  <= 4'b0000;
+      md_out_wl16_q <= 4'b0000;
+      md_out_wc_q   <= 2'b00;
+      md_out_todo_q <= {NGRP{1'b0}};
+      md_out_gs4_q  <= 1'b0;
+    end else begin
+      if (md_out_src_fire) begin
+        md_out_wl4_q  <= 4'b0000;
+        md_out_wl16_q <= 4'b0000;
+        md_out_wc_q   <= 2'b00;
+      end else if (md_out_g_end) begin
+        if (md_out_gsel[2]) begin
+          md_out_wc_q[md_out_gsel[0]] <= 1'b1;
+        end else begin
+          md_out_wl4_q[md_out_gsel[1:0]]  <= md_out_g_i4b;
+          md_out_wl16_q[md_out_gsel[1:0]] <= !md_out_g_i4b;
+        end
+      end
+      if (md_out_dec_fire) begin
+        md_out_todo_q <= md_out_dec_todo;
+      end else if (md_out_g_end) begin
+        md_out_todo_q <= md_out_todo_rest;
+      end
+      if (md_out_grp_go) begin
+        md_out_gact_q <= !md_out_g_end;
+        md_out_g_q    <= md_out_gsel;
+        md_out_gw_q   <= md_out_gwe + 2'd1;
+        md_out_gs4_q  <= md_out_g_i4b;
+      end
+    end
+  end
+
   // Per-MB halves and prediction kind
   always @(posedge clk) begin
     if (md_out_src_fire) begin
@@ -315,26 +416,33 @@ module fv_md_out #(
     if (md_out_dec_fire) begin
       md_out_ih_q   <= md_out_dec_i4half;
       md_out_pred_q <= md_out_dec_pred;
+      md_out_li4_q  <= md_out_dec_i4;
       md_out_mdr_q  <= md_out_dec_mdr;
       md_out_nwm_q  <= md_out_dec_nwm;
     end
   end
 
   // ---------------------------------------------------------------------------------------
-  // Buffer releases toward L: FLB half after its last read, I4B half after its last read
+  // Buffer releases toward L: each half after the MB's last read of it, at the decision when
+  // the decision reads it no more
   // ---------------------------------------------------------------------------------------
-  wire md_out_dec_no_pred = md_out_dec_fire && !md_out_dec_has_pred;
-  wire md_out_dec_no_i4 = md_out_dec_fire && ((md_out_dec_pred == MD_PRED_NONE) ||
-      (md_out_dec_pred == MD_PRED_I16));
-  wire md_out_i4_last = md_out_rd_go && md_out_rd_i4b && (md_out_w_q == W_CHR0 - 6'd1);
+  wire [NGRP-1:0] md_out_flbm_q = (md_out_pred_q == MD_PRED_I16) ? {NGRP{1'b1}} :
+      (md_out_pred_q == MD_PRED_I4) ? G_CHROMA : {NGRP{1'b0}};
+  wire [NGRP-1:0] md_out_i4bm_q = (md_out_pred_q == MD_PRED_I4) ? G_LUMA : {NGRP{1'b0}};
+  wire md_out_flb_dec = md_out_dec_fire && ((md_out_dec_todo & md_out_dec_flbm) == {NGRP{1'b0}});
+  wire md_out_i4b_dec = md_out_dec_fire && ((md_out_dec_todo & md_out_dec_i4bm) == {NGRP{1'b0}});
+  wire md_out_flb_end = md_out_ppred && md_out_g_end && !md_out_g_i4b &&
+      ((md_out_todo_rest & md_out_flbm_q) == {NGRP{1'b0}});
+  wire md_out_i4b_end = md_out_ppred && md_out_g_end && md_out_g_i4b &&
+      ((md_out_todo_rest & md_out_i4bm_q) == {NGRP{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       md_out_flb_rel <= 1'b0;
       md_out_i4b_rel <= 1'b0;
     end else begin
-      md_out_flb_rel <= md_out_dec_no_pred || ((md_out_st_q == ST_PRED) && md_out_rd_last);
-      md_out_i4b_rel <= md_out_dec_no_i4 || md_out_i4_last;
+      md_out_flb_rel <= md_out_flb_dec || md_out_flb_end;
+      md_out_i4b_rel <= md_out_i4b_dec || md_out_i4b_end;
     end
   end
 
@@ -354,8 +462,8 @@ module fv_md_out #(
   always @(posedge clk) begin
     if (md_out_rd_go) begin
       md_out_rs_q <= md_out_rd_i4b;
-      md_out_rw_q <= md_out_w_q;
-      md_out_rj_q <= md_out_i4row[1:0];
+      md_out_rw_q <= md_out_rd_word;
+      md_out_rj_q <= md_out_gwe;
     end
     if (md_out_rv_q) begin
       md_tq_wr_half <= md_out_wh_q;
@@ -372,7 +480,8 @@ module fv_md_out #(
       md_tq_hdr_valid <= 1'b0;
     end else if (md_out_hdr_fire) begin
       md_tq_hdr_valid <= 1'b0;
-    end else if ((md_out_st_q == ST_DRAIN) && !md_out_rv_q) begin
+    end else if (((md_out_st_q == ST_DRAIN) && !md_out_rv_q) ||
+                 (md_out_dec_fire && !md_out_dec_has_pred && !md_out_rv_q)) begin
       md_tq_hdr_valid <= 1'b1;
     end
   end

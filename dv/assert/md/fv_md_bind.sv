@@ -1,35 +1,26 @@
 // fv_md_bind: binds the mode-decision checkers to every fv_md_i4loop, fv_md_out, fv_md_l,
 // fv_md_mvp and fv_md instance.
 bind fv_md_i4loop fv_md_chk #(
-  .START_W(6 + 2 + 4 + 16 * 8 + 4 * 8 + 8 + 16 * 8 + 4 * 4 + 4 * 4)
+  .START_W(6 + 2 + 4)
 ) u_fv_md_chk (
-  .clk(clk),
-  .rst_n(rst_n),
-  .md_i4_start_valid(md_i4_start_valid),
-  .md_i4_start_ready(md_i4_start_ready),
-  .md_i4_start_data({
-    md_i4_start_qp,
-    md_i4_start_ft,
-    md_i4_start_avl,
-    md_i4_start_top,
-    md_i4_start_trt,
-    md_i4_start_tly,
-    md_i4_start_lft,
-    md_i4_start_i4a,
-    md_i4_start_i4b
-  }),
-  .md_i4_st(md_i4_st_q),
-  .md_i4_lc(md_i4_lc_q),
-  .md_i4_iss(md_i4_iss),
-  .md_i4_ipos(md_i4_ipos),
-  .md_i4_src_rd_en(md_i4_src_rd_en),
-  .md_i4_blk_valid(md_i4_blk_valid),
-  .md_i4_blk_idx(md_i4_blk_idx),
-  .md_i4_blk_mode(md_i4_blk_mode),
-  .md_i4_blk_mask(md_i4_p_mask_q[md_i4_coff]),
-  .md_i4_tq_in_valid(md_i4_cv),
+  .clk               (clk),
+  .rst_n             (rst_n),
+  .md_i4_start_valid (md_i4_start_valid),
+  .md_i4_start_ready (md_i4_start_ready),
+  .md_i4_start_data  ({md_i4_start_qp, md_i4_start_ft, md_i4_start_avl}),
+  .md_i4_ctx_valid   (md_i4_ctx_valid),
+  .md_i4_st          (md_i4_st_q),
+  .md_i4_lc          (md_i4_lc_q),
+  .md_i4_iss         (md_i4_iss),
+  .md_i4_ipos        (md_i4_ipos),
+  .md_i4_src_rd_en   (md_i4_src_rd_en),
+  .md_i4_blk_valid   (md_i4_blk_valid),
+  .md_i4_blk_idx     (md_i4_blk_idx),
+  .md_i4_blk_mode    (md_i4_blk_mode),
+  .md_i4_blk_mask    (md_i4_p_mask_q[md_i4_coff]),
+  .md_i4_tq_in_valid (md_i4_cv),
   .md_i4_tq_rec_valid(md_i4_rec_valid),
-  .md_i4_done_valid(md_i4_done_valid)
+  .md_i4_done_valid  (md_i4_done_valid)
 );
 
 bind fv_md_out fv_md_out_chk #(
@@ -67,20 +58,26 @@ bind fv_md_out fv_md_out_chk #(
 );
 
 bind fv_md_l fv_md_l_chk #(
+  .ST_W  (MD_FLS_W),
   .PUSH_W(MD_FLR_W)
 ) u_fv_md_l_chk (
   .clk              (clk),
   .rst_n            (rst_n),
+  .md_l_st_valid    (md_l_st_valid),
+  .md_l_st_ready    (md_l_st_ready),
+  .md_l_st_data     (md_l_st_rec),
   .md_l_push_valid  (md_l_push_valid),
   .md_l_push_ready  (md_l_push_ready),
   .md_l_push_data   (md_l_push_rec),
   .md_l_pop         (md_l_pop),
-  .md_l_q_skip      (md_l_q_skip),
+  .md_l_rpop        (md_l_rpop),
   .md_l_sv          (md_l_sv_q),
   .md_l_sc          (md_l_sc_q),
   .md_l_lp          (md_l_lp_q),
   .md_l_ib          (md_l_ib_q),
+  .md_l_hb          (md_l_hb_q),
   .md_l_sp          (md_l_sp_q),
+  .md_l_bp          (md_l_bp_q),
   .md_l_dp          (md_l_dp_q),
   .md_i4_start_valid(md_i4_start_valid),
   .md_i4_start_ready(md_i4_start_ready),

@@ -1,8 +1,8 @@
 // fv_md_chk: bound checker of the mode-decision Intra4x4 loop (fv_md_i4loop): known control
 // values, state and counter range, the start stream, the fixed issue table and its order, the
 // pipeline distances (issue to choice 7 cycles, fv_tq_blk4 input to reconstruction 12 cycles),
-// allowed chosen modes, the block-event order and one result event per MB (doc/md.rst,
-// Intra4x4 loop and Checkers).
+// the wait for the context in loop cycle 5 (and only there), allowed chosen modes, the
+// block-event order and one result event per MB (doc/md.rst, Intra4x4 loop and Checkers).
 module fv_md_chk #(
   parameter int START_W = 8  // width of the start payload
 ) (
@@ -12,6 +12,7 @@ module fv_md_chk #(
   input logic               md_i4_start_valid,
   input logic               md_i4_start_ready,
   input logic [START_W-1:0] md_i4_start_data,
+  input logic               md_i4_ctx_valid,
   // loop control (internal signals of fv_md_i4loop)
   input logic [        1:0] md_i4_st,
   input logic [        7:0] md_i4_lc,
@@ -74,14 +75,22 @@ module fv_md_chk #(
   logic [3:0] blk_cnt_q;  // ordinal of the next block event
   wire        start = md_i4_start_valid && md_i4_start_ready;
 
+  // fv_tq_blk4 input valid of the last 12 cycles: bit k holds the value sampled k + 1 clock
+  // edges earlier, so bit 11 equals $past(md_i4_tq_in_valid, 12) (a delay line rather than a
+  // 12-tick $past, which costs simulation speed and needs a simulator waiver)
+  localparam int Blk4Lat = 12;
+  logic [Blk4Lat-1:0] tq_in_hist_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      iss_cnt_q <= '0;
-      blk_cnt_q <= '0;
+      iss_cnt_q    <= '0;
+      blk_cnt_q    <= '0;
+      tq_in_hist_q <= '0;
     end else begin
       if (start) iss_cnt_q <= '0;
       else if (md_i4_iss) iss_cnt_q <= iss_cnt_q + 4'd1;
       if (md_i4_blk_valid) blk_cnt_q <= blk_cnt_q + 4'd1;
+      tq_in_hist_q <= {tq_in_hist_q[Blk4Lat-2:0], md_i4_tq_in_valid};
     end
   end
 
@@ -115,6 +124,16 @@ module fv_md_chk #(
   a_start_idle :
   assert property (md_i4_start_ready |-> (md_i4_st == 2'd0));
 
+  // Context: loop cycle 5 lasts until the context is valid; every other cycle advances
+  a_ctx_wait :
+  assert property ((md_i4_st == 2'd1) && (md_i4_lc == 8'd5) && !md_i4_ctx_valid |=>
+                   (md_i4_st == 2'd1) && (md_i4_lc == 8'd5));
+  a_lc_advance :
+  assert property ((md_i4_st == 2'd1) && (md_i4_lc != 8'd180) &&
+                   ((md_i4_lc != 8'd5) || md_i4_ctx_valid) |=> (md_i4_lc == $past(
+    md_i4_lc
+  ) + 8'd1));
+
   // Issue table: each issue is the next ordinal of the MB, at its cycle and position
   a_iss_table :
   assert property (md_i4_iss |-> (md_i4_lc == ISS_LC[iss_cnt_q]) && (idx_of_pos(
@@ -129,9 +148,9 @@ module fv_md_chk #(
   a_blk_from_iss :
   assert property (md_i4_blk_valid |-> $past(md_i4_iss, 7));
   a_blk4_latency :
-  assert property (md_i4_tq_in_valid |-> ##12 md_i4_tq_rec_valid);
+  assert property (md_i4_tq_in_valid |-> ##Blk4Lat md_i4_tq_rec_valid);
   a_blk4_rec_from_in :
-  assert property (md_i4_tq_rec_valid |-> $past(md_i4_tq_in_valid, 12));
+  assert property (md_i4_tq_rec_valid |-> tq_in_hist_q[Blk4Lat-1]);
   a_blk_is_tq_in :
   assert property (md_i4_blk_valid == md_i4_tq_in_valid);
 

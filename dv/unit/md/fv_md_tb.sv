@@ -183,11 +183,14 @@ module fv_md_tb;
   endtask
 
   // Runs the frames of one phase to the end (every MB through md, every response and
-  // release done) and returns per frame the steady-state cycles per MB between md headers
-  task automatic run_phase(string name, fv_md_ut_frame frames[$], output real per_mb[$]);
+  // release done) and returns per frame the steady-state cycles per MB between md headers and
+  // the longest interval between consecutive headers in the same steady state
+  task automatic run_phase(string name, fv_md_ut_frame frames[$], output real per_mb[$],
+                           output longint worst_mb[$]);
     longint t0;
     int     h0 = tq.n_hdr;
     per_mb.delete();
+    worst_mb.delete();
     load_ftab(frames);
     foreach (frames[i]) begin
       $display("%s: %s", name, frames[i].describe());
@@ -206,12 +209,18 @@ module fv_md_tb;
         vif.crd_valid)
       fv_ut_report::error($sformatf("%s: md not idle after the last MB", name));
     foreach (frames[i]) begin
-      int  n = frames[i].mbs.size();
-      real r = 0.0;
+      int     n = frames[i].mbs.size();
+      real    r = 0.0;
+      longint w = 0;
       if (n > STEADY_SKIP + 1)
         r = real'(frames[i].mbs[n-1].t_hdr - frames[i].mbs[STEADY_SKIP].t_hdr) /
             real'(n - 1 - STEADY_SKIP);
+      for (int j = STEADY_SKIP + 1; j < n; j++) begin
+        longint d = frames[i].mbs[j].t_hdr - frames[i].mbs[j-1].t_hdr;
+        if (d > w) w = d;
+      end
       per_mb.push_back(r);
+      worst_mb.push_back(w);
     end
     $display("%s: %0d MBs in %0d cycles; %s", name, tq.n_hdr - h0, cyc - t0, cfg.describe());
   endtask
@@ -220,6 +229,7 @@ module fv_md_tb;
   task automatic random_phase(int r);
     fv_md_ut_frame frames[$];
     real per_mb[$];
+    longint worst_mb[$];
     int tags[$];
     int fts[4] = '{FT_I, FT_P, FT_B, FT_P};
     int maxw = (CFG_MAX_WIDTH / 16 < 7) ? CFG_MAX_WIDTH / 16 : 7;
@@ -252,13 +262,14 @@ module fv_md_tb;
         frames.push_back(f);
       end
     end
-    run_phase($sformatf("random %0d", r), frames, per_mb);
+    run_phase($sformatf("random %0d", r), frames, per_mb, worst_mb);
   endtask
 
   initial begin
     int            rounds;
-    real           per_mb [$];
-    fv_md_ut_frame frames [$];
+    real           per_mb  [$];
+    longint        worst_mb[$];
+    fv_md_ut_frame frames  [$];
     real           worst;
     string         fig;
 `ifdef FV_MD_UT_SENSOR
@@ -321,7 +332,7 @@ module fv_md_tb;
       f = new((i == 0) ? FT_I : ((i == 1) ? FT_P : FT_B), 8, 4, 28 + i, 2, 1, i % FV_TAG_N, 0);
       frames.push_back(f);
     end
-    run_phase("measure", frames, per_mb);
+    run_phase("measure", frames, per_mb, worst_mb);
     worst = 0.0;
     fig   = "";
     foreach (per_mb[i]) begin
@@ -329,6 +340,11 @@ module fv_md_tb;
       if (per_mb[i] > worst) worst = per_mb[i];
     end
     $display("cycles per MB in steady state (budget %0d):%s", MB_BUDGET, fig);
+    begin
+      automatic string wfig = "";
+      foreach (worst_mb[i]) wfig = {wfig, $sformatf(" %s %0d", ft_name(frames[i].ft), worst_mb[i])};
+      $display("longest header-to-header interval in steady state (cycles):%s", wfig);
+    end
     if (worst > real'(MB_BUDGET))
       fv_ut_report::error($sformatf("cycles per MB%s above the %0d-cycle budget", fig, MB_BUDGET));
     tq.check_cover();
