@@ -103,6 +103,17 @@ Units
      - rc
      - Rate control: CBR, VBR, fixed QP; one QP per MB row; per-channel rate state.
 
+Top-level structure. ``fv_venc`` (rtl/top) holds the reset synchronizers, the register file with
+its crossing (fv_sch_regs), the command processor fv_sch_cmd, the memory port fv_mem_port, source
+fetch fv_src, rate control fv_rc and the MB pipeline ``fv_venc_pipe``.
+``fv_venc_pipe`` is structure only: it instantiates fv_rfc, fv_ime, fv_rfn, fv_fme, fv_md,
+fv_nbr, fv_mc, fv_tq_mb, fv_dbf, fv_vlc and fv_nal and connects them to each other and to the
+ports of ``fv_venc`` as doc/interfaces.rst states, adding no register and no logic of its own.
+The register file takes the synchronized hard core reset; every other core-domain unit, the
+pipeline included, takes the unit reset, which the soft reset of doc/registers.rst also
+asserts. The wrappers ``fv_venc_multicam`` and ``fv_venc_sensor`` fix the parameters of the two
+configurations, which ``fv_venc`` checks at elaboration.
+
 Clock domains and crossings
 ---------------------------
 

@@ -105,7 +105,7 @@ class fv_venc_top_desc;
     // A stride of exactly CROP_X + CROP_W rounded up to 16, or more
     y_stride      = 16'(((int'(crop_x) + int'(crop_w) + 15) / 16 + $urandom_range(2)) * 16);
     c_stride      = 16'(((int'(crop_x) + int'(crop_w) + 15) / 16 + $urandom_range(2)) * 16);
-    stab_n        = 16'd0;
+    stab_n        = 16'($urandom_range(4));  // 0: no slice table; may be below the slices
     src_y         = rand_addr();
     src_cb        = rand_addr();
     src_cr        = rand_addr();

@@ -14,11 +14,11 @@
 //    waits for its crossing: no AXI request valid and irq low in reset; after it every register
 //    of the map reads its reset value; the channel, programmed again, processes descriptors as
 //    before.
-// 4. A valid descriptor is fetched and starts a frame (fv_venc_top_desc_test, part b).
-// 5. With +fv_rst_started_frame: that frame is aborted (it cannot drain without the pipeline:
-//    ABORT stays 1, no ABORT_DONE) and CTRL.SOFT_RST clears it (doc/sched.rst, operation without
-//    the pipeline units): the soft reset completes, ABORT reads 0, core registers at reset, and
-//    the channel recovers (registered as a test of its own).
+// 4. Valid descriptors are fetched, start frames and complete (fv_venc_top_desc_test, part b).
+// 5. With +fv_rst_started_frame: a started frame is aborted and drains (ABORT_DONE, CH_ABORT
+//    reads 0, FSTAT ABORTED or OK, TAIL past it; doc/registers.rst, abort sequence), then
+//    CTRL.SOFT_RST completes, core registers are at reset, and the channel recovers: failing
+//    descriptors, then a valid frame coded OK (registered as a test of its own).
 // Every AXI burst after a reset must belong to the new submissions (checked by the ring).
 class fv_venc_top_rst_test #(
   int DATA_W     = 128,
@@ -257,33 +257,28 @@ class fv_venc_top_rst_test #(
     run_batch(r, bad_batch(r.n - 1), 2);
   endtask
 
-  // 5. The started frame of part_valid() is aborted: it cannot drain (no ABORT_DONE, ABORT
-  // reads 1).
-  // CTRL.SOFT_RST then clears it (doc/sched.rst, operation without the pipeline units): SOFT_RST
-  // reads 0 again, CH_ABORT.ABORT reads 0, the register file keeps its values, the core
-  // registers are at their reset values, and the channel, restarted, processes descriptors.
-  // Should the soft reset not complete, the three resets are asserted so that the restart is
-  // still checked.
+  // 5. A started frame is aborted and drains (abort_started()); CTRL.SOFT_RST then completes:
+  // SOFT_RST reads 0 again, CH_ABORT.ABORT reads 0, the register file keeps its values, the
+  // core registers are at their reset values, and the channel, restarted, processes failing
+  // descriptors and codes valid frames (part_valid()). Should the soft reset not complete, the
+  // three resets are asserted so that the restart is still checked.
   task automatic soft_reset_started_frame(ring_t r);
     bit [31:0] v;
     bit        ok;
     bit [31:0] head_before;
     bit [31:0] qos_before;
     bit [31:0] soft_rst = env.rm.bit_of("CTRL.SOFT_RST");
-    env.wr_ok(r.ca("CH_ABORT"), 1, "CH_ABORT of the started frame");
-    env.wait_core(2000);
-    env.check(r.ca("CH_ABORT"), 1, '1, "ABORT reads 1: the aborted frame cannot drain");
-    env.check(r.ca("CH_INT_STATUS"), 0, '1, "no ABORT_DONE while the aborted frame is started");
+    abort_started(r);
     env.rd_ok(r.ca("CH_DESC_HEAD"), head_before);
     env.rd_ok(r.ca("CH_QOS"), qos_before);
     env.wr_ok(env.ga("CTRL"), env.rm.get("CTRL").rst | 32'h3 | env.rm.get("CTRL").w1smask,
-              "CTRL.SOFT_RST with an aborted frame started");
+              "CTRL.SOFT_RST after the aborted frame drained");
     env.poll(env.ga("CTRL"), soft_rst, 32'd0, PollReads, v, ok);
     take_bus();
     if (!ok) begin
       env.fail({
-               "CTRL.SOFT_RST still reads 1 after the polling limit with an aborted frame ",
-               "started (doc/sched.rst: soft reset clears it); the three resets follow"
+               "CTRL.SOFT_RST still reads 1 after the polling limit after an aborted frame ",
+               "drained (doc/registers.rst, soft reset); the three resets follow"
                });
       env.assert_resets();
       env.release_resets();
@@ -292,16 +287,20 @@ class fv_venc_top_rst_test #(
       r.subs.delete();
       common_setup(r);
     end else begin
-      env.check(r.ca("CH_ABORT"), 0, '1, "CH_ABORT.ABORT cleared by the soft reset");
+      env.check(r.ca("CH_ABORT"), 0, '1, "CH_ABORT.ABORT reads 0 after the soft reset");
       env.check(env.ga("CTRL"), (env.rm.get("CTRL").rst | 32'h2), '1,
                 "after soft reset: EN cleared, IRQ_EN and FME_EN kept");
       env.check(r.ca("CH_QOS"), qos_before, '1, "CH_QOS kept by the soft reset");
       env.check(r.ca("CH_DESC_HEAD"), head_before, '1, "CH_DESC_HEAD kept by the soft reset");
-      check_core_reset("core register at its reset value after the soft reset of a started frame",
+      check_core_reset("core register at its reset value after the soft reset (aborted frame)",
                        r.ch, env.rm.bit_of("CH_STATUS.DESC_EMPTY"));
       r.subs.delete();
       env.wr_ok(env.ga("CTRL"), env.rm.get("CTRL").rst | 32'h3, "CTRL.EN after soft reset");
       env.wr_ok(r.ca("CH_DESC_SIZE"), r.n, "ring size rewritten: clears HEAD and TAIL");
+      // The soft reset returns CH_BS_WR_PTR to 0 while CH_BS_RD_PTR (APB side) keeps its value;
+      // the bitstream ring size write clears both (doc/registers.rst, bitstream ring)
+      env.wr_ok(r.ca("CH_BS_SIZE"), 32'(ring_t::BsSize), "bitstream ring size rewritten");
+      env.check(r.ca("CH_BS_RD_PTR"), 0, '1, "CH_BS_RD_PTR cleared by the ring size write");
       r.head     = 0;
       r.tail     = 0;
       r.need_idr = 1'b1;
@@ -309,6 +308,8 @@ class fv_venc_top_rst_test #(
       env.wr_ok(r.ca("CH_CTRL"), 1, "CH_CTRL.EN after soft reset");
     end
     run_batch(r, bad_batch(r.n - 1), 0);
+    // The channel codes frames again
+    part_valid(r);
   endtask
 
   virtual task automatic run();
@@ -324,20 +325,26 @@ class fv_venc_top_rst_test #(
     rings.push_back(r0);
     common_setup(r0);
     $display("%t %s: 1. reference run", $time, name);
+    $fflush();
     run_batch(r0, bad_batch(r0.n - 1), 0);
     $display("%t %s: 2. soft reset with a read, then with a write outstanding", $time, name);
+    $fflush();
     soft_reset_under_traffic(r0, 1'b0);
     soft_reset_under_traffic(r0, 1'b1);
     $display("%t %s: 3. resets asserted with bursts and an APB access outstanding", $time, name);
+    $fflush();
     hard_reset_under_traffic(r0);
     check_irq_low("after the restart");
     $display("%t %s: 4. a valid descriptor after the resets", $time, name);
+    $fflush();
     part_valid(r0);
     if ($test$plusargs("fv_rst_started_frame")) begin
-      $display("%t %s: 5. CH_ABORT and soft reset with the started frame", $time, name);
+      $display("%t %s: 5. CH_ABORT of a started frame, then soft reset", $time, name);
+      $fflush();
       soft_reset_started_frame(r0);
     end
     check_irq_low("at the end");
+    report_counts();
     env.finish();
   endtask
 

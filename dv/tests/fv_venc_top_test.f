@@ -27,6 +27,33 @@ dv/assert/src/fv_src_chk.sv
 dv/assert/src/fv_src_bind.sv
 dv/assert/rc/fv_rc_chk.sv
 dv/assert/rc/fv_rc_bind.sv
+dv/assert/refc/fv_rfc_chk.sv
+dv/assert/refc/fv_rfc_bind.sv
+dv/assert/ime/fv_ime_chk.sv
+dv/assert/ime/fv_ime_bind.sv
+dv/assert/fme/fv_rfn_chk.sv
+dv/assert/fme/fv_rfn_bind.sv
+dv/assert/fme/fv_fme_chk.sv
+dv/assert/fme/fv_fme_frac_chk.sv
+dv/assert/fme/fv_fme_bind.sv
+dv/assert/md/fv_md_chk.sv
+dv/assert/md/fv_md_l_chk.sv
+dv/assert/md/fv_md_out_chk.sv
+dv/assert/md/fv_md_mvp_chk.sv
+dv/assert/md/fv_md_top_chk.sv
+dv/assert/md/fv_md_bind.sv
+dv/assert/nbr/fv_nbr_chk.sv
+dv/assert/nbr/fv_nbr_bind.sv
+dv/assert/tq/fv_mc_chk.sv
+dv/assert/tq/fv_mc_bind.sv
+dv/assert/tq/fv_tq_chk.sv
+dv/assert/tq/fv_tq_bind.sv
+dv/assert/dbf/fv_dbf_chk.sv
+dv/assert/dbf/fv_dbf_bind.sv
+dv/assert/ec/fv_ec_chk.sv
+dv/assert/ec/fv_ec_bind.sv
+dv/assert/ec/fv_nal_chk.sv
+dv/assert/ec/fv_nal_bind.sv
 dv/agents/axi/fv_axi_pkg.sv
 dv/agents/apb/fv_regs_pkg.sv
 dv/agents/apb/fv_apb_pkg.sv

@@ -7,7 +7,14 @@
 // with a random phase; +fv_core_ps=, +fv_axi_ps= and +fv_pclk_ps= set other periods in ps (so
 // that the clocks can run at unrelated frequencies). The resets and test_en come from the test.
 // The test is chosen by +fv_test=<regs|desc|rst>; the test name is +test_name=<name>, by default
-// fv_venc_regs_<config>, fv_venc_top_desc_<config> or fv_venc_top_rst_<config>.
+// fv_venc_regs_<config>, fv_venc_top_desc_<config> or fv_venc_top_rst_<config>. Built with
+// FV_TB_ENC (file lists dv/tests/fv_venc_enc_<config>.f, which add the reference model and the
+// environment package) it also runs the encoding tests: +fv_test=<ipp|src_nv12|src_i420|crop|
+// slice_row|slice_group|slice_frame|pan|axi_random|ring_wrap_ep|dbf_idc|qp|perf>. For perf, three
+// probes report to the test (fv_venc_enc_perf_test): each MB's coarse-search entry (the
+// src_ime_mb handshake inside fv_venc_pipe), nal's slice-done records (nal_sch_sdn, ABT = 0) and
+// the APB-domain event records that set CH_INT_STATUS.SLICE_DONE (at the next PCLK edge, where
+// irq follows them); they observe the design and drive nothing.
 `timescale 1ns / 1ps
 
 `ifdef FV_CFG_SENSOR
@@ -25,6 +32,9 @@ module tb_fv_venc_top;
 `else
   `include "fv_cfg_multicam.vh"
 `endif
+  `include "fv_cfg_derived.vh"
+  `include "fv_defs.vh"
+  `include "fv_if.vh"
   `include "fv_regs.vh"
 
   localparam int DataW = CFG_AXI_DATA_W;
@@ -182,6 +192,113 @@ module tb_fv_venc_top;
     }
   );
 
+`ifdef FV_TB_ENC
+  // Performance test probes (fv_venc_enc_perf_test); perf_test is null in the other tests.
+  fv_venc_enc_perf_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) perf_test;
+  wire probe_ime_take;
+  wire [FV_SUBMB_W-1:0] probe_ime_data;
+  wire probe_sdn_take;
+  wire [FV_SDN_W-1:0] probe_sdn_data;
+  wire probe_ev_take;
+  wire [FV_CH_W+6:0] probe_ev_data;
+  bit probe_irq_pend;
+  int probe_irq_ch;
+
+  assign probe_ime_take = u_dut.u_venc.u_pipe.src_ime_mb_valid &&
+      u_dut.u_venc.u_pipe.src_ime_mb_ready;
+  assign probe_ime_data = u_dut.u_venc.u_pipe.src_ime_mb_data;
+  assign probe_sdn_take = u_dut.u_venc.nal_sch_sdn_valid && u_dut.u_venc.nal_sch_sdn_ready;
+  assign probe_sdn_data = u_dut.u_venc.nal_sch_sdn_data;
+  assign probe_ev_take = u_dut.u_venc.u_sch_regs.ev_dst_valid &&
+      u_dut.u_venc.u_sch_regs.ev_dst_ready;
+  assign probe_ev_data = u_dut.u_venc.u_sch_regs.ev_dst_data;
+
+  always @(posedge vif.core_clk) begin
+    if (perf_test != null && probe_ime_take)
+      perf_test.ime_entry(int'(probe_ime_data[FV_SUBMB_MBH_LSB+FV_MBH_CH_LSB+:FV_MBH_CH_W]),
+                          int'(probe_ime_data[FV_SUBMB_MBH_LSB+FV_MBH_POS_LSB+:FV_MBH_POS_W]),
+                          int'(probe_ime_data[FV_SUBMB_MBH_LSB+FV_MBH_MBY_LSB+:FV_MBH_MBY_W]),
+                          vif.core_cycle);
+    if (perf_test != null && probe_sdn_take && !probe_sdn_data[FV_SDN_ABT_LSB])
+      perf_test.slice_done(int'(probe_sdn_data[FV_SDN_CH_LSB+:FV_SDN_CH_W]), vif.core_cycle);
+  end
+
+  // Event record {soft-reset done, channel, causes}: the status bit is set at the edge that
+  // takes it, irq at the next edge.
+  always @(posedge vif.PCLK) begin
+    if (perf_test != null && probe_irq_pend) perf_test.slice_irq(probe_irq_ch, vif.core_cycle);
+    probe_irq_pend = probe_ev_take && !probe_ev_data[FV_CH_W+6] && probe_ev_data[0];
+    probe_irq_ch   = int'(probe_ev_data[6+:FV_CH_W]);
+  end
+
+  // Encoding tests (fv_venc_enc_*): found = 0 when which names none of them.
+  task automatic run_enc_test(string which, string name, fv_venc_top_cfg cfg, output bit found);
+    fv_venc_enc_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)       enc_test;
+    fv_venc_enc_ipp_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)   ipp_test;
+    fv_venc_enc_src_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)   src_test;
+    fv_venc_enc_crop_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)  crop_test;
+    fv_venc_enc_slice_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) slice_test;
+    fv_venc_enc_pan_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)   pan_test;
+    fv_venc_enc_axi_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)   axi_test;
+    fv_venc_enc_wrap_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)  wrap_test;
+    fv_venc_enc_dbf_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)   dbf_test;
+    fv_venc_enc_qp_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)    qp_test;
+    found = 1'b1;
+    case (which)
+      "ipp": begin
+        ipp_test = new(vif, axi, apb, cfg, name);
+        enc_test = ipp_test;
+      end
+      "src_nv12", "src_i420": begin
+        src_test = new(vif, axi, apb, cfg, name, which == "src_nv12");
+        enc_test = src_test;
+      end
+      "crop": begin
+        crop_test = new(vif, axi, apb, cfg, name);
+        enc_test  = crop_test;
+      end
+      "slice_row": begin
+        slice_test = new(vif, axi, apb, cfg, name, 0);
+        enc_test   = slice_test;
+      end
+      "slice_group": begin
+        slice_test = new(vif, axi, apb, cfg, name, 1);
+        enc_test   = slice_test;
+      end
+      "slice_frame": begin
+        slice_test = new(vif, axi, apb, cfg, name, 2);
+        enc_test   = slice_test;
+      end
+      "pan": begin
+        pan_test = new(vif, axi, apb, cfg, name);
+        enc_test = pan_test;
+      end
+      "axi_random": begin
+        axi_test = new(vif, axi, apb, cfg, name);
+        enc_test = axi_test;
+      end
+      "ring_wrap_ep": begin
+        wrap_test = new(vif, axi, apb, cfg, name);
+        enc_test  = wrap_test;
+      end
+      "dbf_idc": begin
+        dbf_test = new(vif, axi, apb, cfg, name);
+        enc_test = dbf_test;
+      end
+      "qp": begin
+        qp_test  = new(vif, axi, apb, cfg, name);
+        enc_test = qp_test;
+      end
+      "perf": begin
+        perf_test = new(vif, axi, apb, cfg, name);
+        enc_test  = perf_test;
+      end
+      default: found = 1'b0;
+    endcase
+    if (found) enc_test.run();
+  endtask
+`endif
+
   initial begin
     fv_venc_top_cfg                                                            cfg;
     fv_venc_regs_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)     regs_test;
@@ -206,8 +323,15 @@ module tb_fv_venc_top;
       rst_test = new(vif, axi, apb, cfg, name);
       rst_test.run();
     end else begin
-      $display("TEST FAILED %s: unknown +fv_test=%s", name, which);
-      $finish;
+      bit found;
+      found = 1'b0;
+`ifdef FV_TB_ENC
+      run_enc_test(which, name, cfg, found);
+`endif
+      if (!found) begin
+        $display("TEST FAILED %s: unknown +fv_test=%s", name, which);
+        $finish;
+      end
     end
   end
 

@@ -7,12 +7,8 @@
 // prefix) and are checked at elaboration.
 // Built and connected: the channel scheduler (fv_sch_regs: APB4 register file, crossing and
 // interrupt; fv_sch_cmd: command processor), the memory port (fv_mem_port), source fetch
-// (fv_src) and rate control (fv_rc). Not instantiated: refc, ime, fme, md, tq, nbr, dbf, ec
-// (tq and ec are built but take their inputs from units not yet built). Their inputs from sch
-// and mem are held idle: ready 0 on MB commands and group-start events, valid 0 on every report
-// and on their memory-port clients (r_ready 0). A frame that passes the descriptor checks
-// therefore gets its first row QP, waits for the group-start event and never completes
-// (doc/sched.rst, operation without the pipeline units).
+// (fv_src), rate control (fv_rc) and the MB pipeline fv_venc_pipe (refc, ime, rfn, fme, md,
+// nbr, mc, tq, dbf, vlc, nal).
 // Handshakes: AXI4 and APB4 as their specifications define them (doc/registers.rst: PSLVERR
 // for unmapped addresses and the register map's rules).
 // Latency: APB accesses of core registers 4 to 6 wait states (doc/sched_regs.rst); descriptor
@@ -397,8 +393,7 @@ module fv_venc #(
   wire [            FV_TAG_N-1:0] sch_abort;
   wire [                     7:0] mem_sch_err_lost;
 
-  // Frame-parameter table, MB commands, group-start events and row QP requests (to units not
-  // yet built)
+  // Frame-parameter table, MB commands, group-start events and row QP requests
   wire [   FV_TAG_N*FV_FTB_W-1:0] sch_ftab;
   wire [            FV_TAG_N-1:0] sch_ftab_vld;
   wire                            sch_src_mbc_valid;
@@ -420,7 +415,7 @@ module fv_venc #(
   wire                            rc_sch_qp_ready;
   wire [             FV_QP_W-1:0] rc_sch_qp_data;
 
-  // Reports to the command processor from units not yet built
+  // Reports to the command processor from the MB pipeline
   wire                            nbr_sch_mot_valid;
   wire [            FV_MOT_W-1:0] nbr_sch_mot_data;
   wire                            dbf_sch_done_valid;
@@ -440,7 +435,7 @@ module fv_venc #(
   wire                            rfc_sch_fill_valid;
   wire [            FV_TAG_W-1:0] rfc_sch_fill_tag;
 
-  // Memory-port clients of units not yet built
+  // Memory-port clients of source fetch and the MB pipeline
   wire                            src_mem_ar_valid;
   wire                            src_mem_ar_ready;
   wire [            FV_MRQ_W-1:0] src_mem_ar_data;
@@ -990,8 +985,8 @@ module fv_venc #(
 
 
   // ---------------------------------------------------------------------------------------------
-  // Source fetch and subsampler (stage 1). Its consumers ime and rfn are not built yet: the
-  // subsampled MB waits (ready 0) and no slot is read or released.
+  // Source fetch and subsampler (stage 1): subsampled MBs to ime, slot reads and releases of
+  // rfn (in fv_venc_pipe).
   // ---------------------------------------------------------------------------------------------
   wire                     src_ime_mb_valid;
   wire                     src_ime_mb_ready;
@@ -1055,8 +1050,7 @@ module fv_venc #(
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Rate control. Its size reports come from vlc, which is not connected yet: no size arrives,
-  // so rows whose K rule needs earlier sizes wait (doc/rc.rst).
+  // Rate control: row QP requests of sch, coded sizes of vlc (in fv_venc_pipe).
   // ---------------------------------------------------------------------------------------------
   wire                vlc_rc_sz_valid;
   wire [FV_RCS_W-1:0] vlc_rc_sz_data;
@@ -1111,98 +1105,178 @@ module fv_venc #(
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Inputs from units not yet built, held idle: no report, no request, no data; ready 0 where
-  // the consuming unit is missing, so a command or response waits instead of being lost.
+  // MB pipeline (stages 2 to 7): reference cache, coarse search, refinement, fractional search,
+  // neighbor context, motion compensation, reconstruction, deblocking, CAVLC and the packer.
   // ---------------------------------------------------------------------------------------------
-  assign sch_rfc_mbc_ready   = 1'b0;
-  assign sch_nbr_mbc_ready   = 1'b0;
-  assign sch_rfc_grp_ready   = 1'b0;
-  assign nbr_sch_mot_valid   = 1'b0;
-  assign nbr_sch_mot_data    = {(FV_MOT_W) {1'b0}};
-  assign dbf_sch_done_valid  = 1'b0;
-  assign dbf_sch_done_tag    = {(FV_TAG_W) {1'b0}};
-  assign nbr_sch_done_valid  = 1'b0;
-  assign nbr_sch_done_tag    = {(FV_TAG_W) {1'b0}};
-  assign vlc_sch_ovf_valid   = 1'b0;
-  assign vlc_sch_ovf_tag     = {(FV_TAG_W) {1'b0}};
-  assign nal_sch_free_valid  = 1'b0;
-  assign nal_sch_free_ch     = {(FV_CH_W) {1'b0}};
-  assign nal_sch_free_slot   = {(FV_STG_SLOT_W) {1'b0}};
-  assign nal_sch_sdn_valid   = 1'b0;
-  assign nal_sch_sdn_data    = {(FV_SDN_W) {1'b0}};
-  assign nal_sch_stall_valid = 1'b0;
-  assign nal_sch_stall_ch    = {(FV_CH_W) {1'b0}};
-  assign rfc_sch_fill_valid  = 1'b0;
-  assign rfc_sch_fill_tag    = {(FV_TAG_W) {1'b0}};
-  assign fill_mem_ar_valid   = 1'b0;
-  assign fill_mem_ar_data    = {(FV_MRQ_W) {1'b0}};
-  assign mem_fill_r_ready    = 1'b0;
-  assign cfetch_mem_ar_valid = 1'b0;
-  assign cfetch_mem_ar_data  = {(FV_MRQ_W) {1'b0}};
-  assign mem_cfetch_r_ready  = 1'b0;
-  assign colr_mem_ar_valid   = 1'b0;
-  assign colr_mem_ar_data    = {(FV_MRQ_W) {1'b0}};
-  assign mem_colr_r_ready    = 1'b0;
-  assign colw_mem_aw_valid   = 1'b0;
-  assign colw_mem_aw_data    = {(FV_MRQ_W) {1'b0}};
-  assign colw_mem_w_valid    = 1'b0;
-  assign colw_mem_w_data     = {(FV_MEM_DATA_W) {1'b0}};
-  assign colw_mem_w_strb     = {(FV_MEM_STRB_W) {1'b0}};
-  assign colw_mem_w_last     = 1'b0;
-  assign recw_mem_aw_valid   = 1'b0;
-  assign recw_mem_aw_data    = {(FV_MRQ_W) {1'b0}};
-  assign recw_mem_w_valid    = 1'b0;
-  assign recw_mem_w_data     = {(FV_MEM_DATA_W) {1'b0}};
-  assign recw_mem_w_strb     = {(FV_MEM_STRB_W) {1'b0}};
-  assign recw_mem_w_last     = 1'b0;
-  assign dbsv_mem_ar_valid   = 1'b0;
-  assign dbsv_mem_ar_data    = {(FV_MRQ_W) {1'b0}};
-  assign mem_dbsv_r_ready    = 1'b0;
-  assign dbsv_mem_aw_valid   = 1'b0;
-  assign dbsv_mem_aw_data    = {(FV_MRQ_W) {1'b0}};
-  assign dbsv_mem_w_valid    = 1'b0;
-  assign dbsv_mem_w_data     = {(FV_MEM_DATA_W) {1'b0}};
-  assign dbsv_mem_w_strb     = {(FV_MEM_STRB_W) {1'b0}};
-  assign dbsv_mem_w_last     = 1'b0;
-  assign stgw_mem_aw_valid   = 1'b0;
-  assign stgw_mem_aw_data    = {(FV_MRQ_W) {1'b0}};
-  assign stgw_mem_w_valid    = 1'b0;
-  assign stgw_mem_w_data     = {(FV_MEM_DATA_W) {1'b0}};
-  assign stgw_mem_w_strb     = {(FV_MEM_STRB_W) {1'b0}};
-  assign stgw_mem_w_last     = 1'b0;
-  assign stgr_mem_ar_valid   = 1'b0;
-  assign stgr_mem_ar_data    = {(FV_MRQ_W) {1'b0}};
-  assign mem_stgr_r_ready    = 1'b0;
-  assign bsw_mem_aw_valid    = 1'b0;
-  assign bsw_mem_aw_data     = {(FV_MRQ_W) {1'b0}};
-  assign bsw_mem_w_valid     = 1'b0;
-  assign bsw_mem_w_data      = {(FV_MEM_DATA_W) {1'b0}};
-  assign bsw_mem_w_strb      = {(FV_MEM_STRB_W) {1'b0}};
-  assign bsw_mem_w_last      = 1'b0;
-  assign src_ime_mb_ready    = 1'b0;
-  assign src_rfn_rd_en       = 1'b0;
-  assign src_rfn_rd_slot     = {(FV_SRC_SLOT_W) {1'b0}};
-  assign src_rfn_rd_addr     = {(FV_SRCW_AW) {1'b0}};
-  assign src_rfn_rel_valid   = 1'b0;
-  assign src_rfn_rel_slot    = {(FV_SRC_SLOT_W) {1'b0}};
-  assign vlc_rc_sz_valid     = 1'b0;
-  assign vlc_rc_sz_data      = {(FV_RCS_W) {1'b0}};
+  fv_venc_pipe #(
+    .NUM_CH          (NUM_CH),
+    .MAX_WIDTH       (MAX_WIDTH),
+    .MAX_HEIGHT      (MAX_HEIGHT),
+    .P_SR_X          (P_SR_X),
+    .P_SR_Y          (P_SR_Y),
+    .B_SR_X          (B_SR_X),
+    .B_SR_Y          (B_SR_Y),
+    .IME_CAND        (IME_CAND),
+    .RFC_BANKS       (RFC_BANKS),
+    .BELT_BYTES      (BELT_BYTES),
+    .P_BELT_ROWS     (P_BELT_ROWS),
+    .P_BELT_COLS     (P_BELT_COLS),
+    .B_BELT_ROWS     (B_BELT_ROWS),
+    .B_BELT_COLS     (B_BELT_COLS),
+    .GROUP_ROWS      (GROUP_ROWS),
+    .GROUP_SKEW      (GROUP_SKEW),
+    .ROWS_IN_TURN    (ROWS_IN_TURN),
+    .AXI_DATA_W      (AXI_DATA_W),
+    .AXI_ADDR_W      (AXI_ADDR_W),
+    .AXI_ID_W        (AXI_ID_W),
+    .MAX_RD_OUT      (MAX_RD_OUT),
+    .MAX_WR_OUT      (MAX_WR_OUT),
+    .FRAMES_IN_FLIGHT(FRAMES_IN_FLIGHT),
+    .FME_EN          (FME_EN)
+  ) u_pipe (
+    .clk                (core_clk),
+    .rst_n              (top_unit_rst_n),
+    .sch_ftab           (sch_ftab),
+    .sch_ftab_vld       (sch_ftab_vld),
+    .sch_abort          (sch_abort),
+    .sch_reg_ch_en      (sch_reg_ch_en),
+    .sch_reg_stg_cnt    (sch_reg_stg_cnt),
+    .sch_reg_bs_base    (sch_reg_bs_base),
+    .sch_reg_bs_size    (sch_reg_bs_size),
+    .sch_reg_bs_rd_ptr  (sch_reg_bs_rd_ptr),
+    .sch_reg_bs_size_wr (sch_reg_bs_size_wr),
+    .sch_rfc_mbc_valid  (sch_rfc_mbc_valid),
+    .sch_rfc_mbc_ready  (sch_rfc_mbc_ready),
+    .sch_rfc_mbc_data   (sch_rfc_mbc_data),
+    .sch_nbr_mbc_valid  (sch_nbr_mbc_valid),
+    .sch_nbr_mbc_ready  (sch_nbr_mbc_ready),
+    .sch_nbr_mbc_data   (sch_nbr_mbc_data),
+    .sch_rfc_grp_valid  (sch_rfc_grp_valid),
+    .sch_rfc_grp_ready  (sch_rfc_grp_ready),
+    .sch_rfc_grp_data   (sch_rfc_grp_data),
+    .src_ime_mb_valid   (src_ime_mb_valid),
+    .src_ime_mb_ready   (src_ime_mb_ready),
+    .src_ime_mb_data    (src_ime_mb_data),
+    .src_rfn_rd_en      (src_rfn_rd_en),
+    .src_rfn_rd_slot    (src_rfn_rd_slot),
+    .src_rfn_rd_addr    (src_rfn_rd_addr),
+    .src_rfn_rd_data    (src_rfn_rd_data),
+    .src_rfn_rel_valid  (src_rfn_rel_valid),
+    .src_rfn_rel_slot   (src_rfn_rel_slot),
+    .vlc_rc_sz_valid    (vlc_rc_sz_valid),
+    .vlc_rc_sz_data     (vlc_rc_sz_data),
+    .nbr_sch_mot_valid  (nbr_sch_mot_valid),
+    .nbr_sch_mot_data   (nbr_sch_mot_data),
+    .dbf_sch_done_valid (dbf_sch_done_valid),
+    .dbf_sch_done_tag   (dbf_sch_done_tag),
+    .nbr_sch_done_valid (nbr_sch_done_valid),
+    .nbr_sch_done_tag   (nbr_sch_done_tag),
+    .vlc_sch_ovf_valid  (vlc_sch_ovf_valid),
+    .vlc_sch_ovf_tag    (vlc_sch_ovf_tag),
+    .nal_sch_free_valid (nal_sch_free_valid),
+    .nal_sch_free_ch    (nal_sch_free_ch),
+    .nal_sch_free_slot  (nal_sch_free_slot),
+    .nal_sch_sdn_valid  (nal_sch_sdn_valid),
+    .nal_sch_sdn_ready  (nal_sch_sdn_ready),
+    .nal_sch_sdn_data   (nal_sch_sdn_data),
+    .nal_sch_stall_valid(nal_sch_stall_valid),
+    .nal_sch_stall_ch   (nal_sch_stall_ch),
+    .rfc_sch_fill_valid (rfc_sch_fill_valid),
+    .rfc_sch_fill_tag   (rfc_sch_fill_tag),
+    .fill_mem_ar_valid  (fill_mem_ar_valid),
+    .fill_mem_ar_ready  (fill_mem_ar_ready),
+    .fill_mem_ar_data   (fill_mem_ar_data),
+    .mem_fill_r_valid   (mem_fill_r_valid),
+    .mem_fill_r_ready   (mem_fill_r_ready),
+    .mem_fill_r_data    (mem_fill_r_data),
+    .mem_fill_r_last    (mem_fill_r_last),
+    .mem_fill_r_resp    (mem_fill_r_resp),
+    .cfetch_mem_ar_valid(cfetch_mem_ar_valid),
+    .cfetch_mem_ar_ready(cfetch_mem_ar_ready),
+    .cfetch_mem_ar_data (cfetch_mem_ar_data),
+    .mem_cfetch_r_valid (mem_cfetch_r_valid),
+    .mem_cfetch_r_ready (mem_cfetch_r_ready),
+    .mem_cfetch_r_data  (mem_cfetch_r_data),
+    .mem_cfetch_r_last  (mem_cfetch_r_last),
+    .mem_cfetch_r_resp  (mem_cfetch_r_resp),
+    .colr_mem_ar_valid  (colr_mem_ar_valid),
+    .colr_mem_ar_ready  (colr_mem_ar_ready),
+    .colr_mem_ar_data   (colr_mem_ar_data),
+    .mem_colr_r_valid   (mem_colr_r_valid),
+    .mem_colr_r_ready   (mem_colr_r_ready),
+    .mem_colr_r_data    (mem_colr_r_data),
+    .mem_colr_r_last    (mem_colr_r_last),
+    .mem_colr_r_resp    (mem_colr_r_resp),
+    .colw_mem_aw_valid  (colw_mem_aw_valid),
+    .colw_mem_aw_ready  (colw_mem_aw_ready),
+    .colw_mem_aw_data   (colw_mem_aw_data),
+    .colw_mem_w_valid   (colw_mem_w_valid),
+    .colw_mem_w_ready   (colw_mem_w_ready),
+    .colw_mem_w_data    (colw_mem_w_data),
+    .colw_mem_w_strb    (colw_mem_w_strb),
+    .colw_mem_w_last    (colw_mem_w_last),
+    .mem_colw_b_valid   (mem_colw_b_valid),
+    .mem_colw_b_resp    (mem_colw_b_resp),
+    .recw_mem_aw_valid  (recw_mem_aw_valid),
+    .recw_mem_aw_ready  (recw_mem_aw_ready),
+    .recw_mem_aw_data   (recw_mem_aw_data),
+    .recw_mem_w_valid   (recw_mem_w_valid),
+    .recw_mem_w_ready   (recw_mem_w_ready),
+    .recw_mem_w_data    (recw_mem_w_data),
+    .recw_mem_w_strb    (recw_mem_w_strb),
+    .recw_mem_w_last    (recw_mem_w_last),
+    .mem_recw_b_valid   (mem_recw_b_valid),
+    .mem_recw_b_resp    (mem_recw_b_resp),
+    .dbsv_mem_ar_valid  (dbsv_mem_ar_valid),
+    .dbsv_mem_ar_ready  (dbsv_mem_ar_ready),
+    .dbsv_mem_ar_data   (dbsv_mem_ar_data),
+    .mem_dbsv_r_valid   (mem_dbsv_r_valid),
+    .mem_dbsv_r_ready   (mem_dbsv_r_ready),
+    .mem_dbsv_r_data    (mem_dbsv_r_data),
+    .mem_dbsv_r_last    (mem_dbsv_r_last),
+    .mem_dbsv_r_resp    (mem_dbsv_r_resp),
+    .dbsv_mem_aw_valid  (dbsv_mem_aw_valid),
+    .dbsv_mem_aw_ready  (dbsv_mem_aw_ready),
+    .dbsv_mem_aw_data   (dbsv_mem_aw_data),
+    .dbsv_mem_w_valid   (dbsv_mem_w_valid),
+    .dbsv_mem_w_ready   (dbsv_mem_w_ready),
+    .dbsv_mem_w_data    (dbsv_mem_w_data),
+    .dbsv_mem_w_strb    (dbsv_mem_w_strb),
+    .dbsv_mem_w_last    (dbsv_mem_w_last),
+    .mem_dbsv_b_valid   (mem_dbsv_b_valid),
+    .mem_dbsv_b_resp    (mem_dbsv_b_resp),
+    .stgw_mem_aw_valid  (stgw_mem_aw_valid),
+    .stgw_mem_aw_ready  (stgw_mem_aw_ready),
+    .stgw_mem_aw_data   (stgw_mem_aw_data),
+    .stgw_mem_w_valid   (stgw_mem_w_valid),
+    .stgw_mem_w_ready   (stgw_mem_w_ready),
+    .stgw_mem_w_data    (stgw_mem_w_data),
+    .stgw_mem_w_strb    (stgw_mem_w_strb),
+    .stgw_mem_w_last    (stgw_mem_w_last),
+    .mem_stgw_b_valid   (mem_stgw_b_valid),
+    .mem_stgw_b_resp    (mem_stgw_b_resp),
+    .stgr_mem_ar_valid  (stgr_mem_ar_valid),
+    .stgr_mem_ar_ready  (stgr_mem_ar_ready),
+    .stgr_mem_ar_data   (stgr_mem_ar_data),
+    .mem_stgr_r_valid   (mem_stgr_r_valid),
+    .mem_stgr_r_ready   (mem_stgr_r_ready),
+    .mem_stgr_r_data    (mem_stgr_r_data),
+    .mem_stgr_r_last    (mem_stgr_r_last),
+    .mem_stgr_r_resp    (mem_stgr_r_resp),
+    .bsw_mem_aw_valid   (bsw_mem_aw_valid),
+    .bsw_mem_aw_ready   (bsw_mem_aw_ready),
+    .bsw_mem_aw_data    (bsw_mem_aw_data),
+    .bsw_mem_w_valid    (bsw_mem_w_valid),
+    .bsw_mem_w_ready    (bsw_mem_w_ready),
+    .bsw_mem_w_data     (bsw_mem_w_data),
+    .bsw_mem_w_strb     (bsw_mem_w_strb),
+    .bsw_mem_w_last     (bsw_mem_w_last),
+    .mem_bsw_b_valid    (mem_bsw_b_valid),
+    .mem_bsw_b_resp     (mem_bsw_b_resp)
+  );
 
-  // Outputs to units not yet built, and register copies that only those units read.
-  wire top_unused = &{
-    1'b0,
-    bsw_mem_aw_ready, bsw_mem_w_ready, cfetch_mem_ar_ready, colr_mem_ar_ready,
-    colw_mem_aw_ready, colw_mem_w_ready, dbsv_mem_ar_ready, dbsv_mem_aw_ready, dbsv_mem_w_ready,
-    fill_mem_ar_ready, mem_bsw_b_resp, mem_bsw_b_valid, mem_cfetch_r_data, mem_cfetch_r_last,
-    mem_cfetch_r_resp, mem_cfetch_r_valid, mem_colr_r_data, mem_colr_r_last, mem_colr_r_resp,
-    mem_colr_r_valid, mem_colw_b_resp, mem_colw_b_valid, mem_dbsv_b_resp, mem_dbsv_b_valid,
-    mem_dbsv_r_data, mem_dbsv_r_last, mem_dbsv_r_resp, mem_dbsv_r_valid, mem_fill_r_data,
-    mem_fill_r_last, mem_fill_r_resp, mem_fill_r_valid, mem_recw_b_resp, mem_recw_b_valid,
-    mem_sch_err_lost, mem_stgr_r_data, mem_stgr_r_last, mem_stgr_r_resp, mem_stgr_r_valid,
-    mem_stgw_b_resp, mem_stgw_b_valid, nal_sch_sdn_ready, recw_mem_aw_ready, recw_mem_w_ready,
-    sch_nbr_mbc_data, sch_nbr_mbc_valid, sch_reg_bs_base, sch_reg_bs_rd_ptr, sch_rfc_grp_data,
-    sch_rfc_grp_valid, sch_rfc_mbc_data, sch_rfc_mbc_valid, stgr_mem_ar_ready, stgw_mem_aw_ready,
-    stgw_mem_w_ready, src_ime_mb_valid, src_ime_mb_data, src_rfn_rd_data
-  };
+  // Not read: doc/interfaces.rst names sch as the reader of mem_sch_err_lost, but the command
+  // processor has no input for it.
+  wire top_unused = &{1'b0, mem_sch_err_lost};
 
 endmodule

@@ -3,18 +3,18 @@
 // and md's chroma reads (doc/interfaces.rst, Stage handoff, Belt read ports, Memory-port client
 // interface; doc/mc.rst).
 module fv_mc_chk #(
-  parameter int MBH_W    = 8,
-  parameter int BRQ_W    = 8,
-  parameter int MRQ_W    = 8,
-  parameter int ADDR_W   = 40,
-  parameter int LEN_W    = 5,
-  parameter int BEAT_B   = 16,
-  parameter int CLI_LSB  = 0,
-  parameter int CLI_W    = 4,
-  parameter int CLI      = 3,
-  parameter int TAGV_LSB = 0,
-  parameter int REFS_W   = 16,
-  parameter int CRQ_W    = 8
+  parameter int               MBH_W    = 8,
+  parameter int               BRQ_W    = 8,
+  parameter int               MRQ_W    = 8,
+  parameter int               ADDR_W   = 40,
+  parameter int               LEN_W    = 5,
+  parameter int               BEAT_B   = 16,
+  parameter int               CLI_LSB  = 0,
+  parameter int               CLI_W    = 4,
+  parameter logic [CLI_W-1:0] CLI      = 3,
+  parameter int               TAGV_LSB = 0,
+  parameter int               REFS_W   = 16,
+  parameter int               CRQ_W    = 8
 ) (
   input logic              clk,
   input logic              rst_n,
@@ -93,7 +93,7 @@ module fv_mc_chk #(
   wire [ LEN_W-1:0] ar_len = ar_data[ADDR_W+:LEN_W];
   localparam int LB = $clog2(BEAT_B);
   // The request carries the client's ID and a frame tag
-  wire  ar_cli_ok = (ar_data[CLI_LSB+:CLI_W] == CLI_W'(unsigned'(CLI))) && ar_data[TAGV_LSB];
+  wire  ar_cli_ok = (ar_data[CLI_LSB+:CLI_W] == CLI) && ar_data[TAGV_LSB];
 
   // Every quadrant of an inter MB predicts from at least one list
   logic quad_ok;
