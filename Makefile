@@ -5,8 +5,11 @@
 #   synth  ORFS synthesis of the multi-camera configuration on ASAP7, then OpenSTA at the slow
 #          corner (needs FLOW_HOME)
 #   perf   performance tests of dv/tests_perf.list
+#   coverage  line and branch coverage of rtl/ and the required cover points, from the coverage
+#          data that make test left in the tests' folders (dv/coverage/fv_cov_report.py)
 #   formal SymbiYosys proofs of dv/formal/*/*.sby (an undecided proof fails)
 #   format rewrite every .v and .sv file under rtl/ and dv/ with the project's Verible flags
+#   mutants  the 30 one-line faults of dv/mutants/mutants.tsv, each against its killing test
 
 SHELL       := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c
@@ -20,7 +23,8 @@ export TMPDIR := /tmp
 HDL_FILES   = $(shell find rtl dv -type f \( -name '*.v' -o -name '*.sv' \) | sort)
 VERIBLE     = verible-verilog-format --flagfile=lint/verible.flags
 
-.PHONY: all lint lint-verilator lint-slang lint-format format test perf elab formal synth clean
+.PHONY: all lint lint-verilator lint-slang lint-format format test perf elab coverage formal \
+        synth clean
 
 all: lint test elab
 
@@ -47,21 +51,42 @@ format:
 	$(VERIBLE) --inplace $(HDL_FILES)
 
 test:
-	$(PYTHON) dv/run_tests.py -j $(JOBS) --run-timeout 1200 dv/tests.list
+	$(PYTHON) dv/run_tests.py -j $(JOBS) --build-timeout 1800 --run-timeout 2400 dv/tests.list
 
 perf:
-	$(PYTHON) dv/run_tests.py -j $(JOBS) dv/tests_perf.list
+	$(PYTHON) dv/run_tests.py -j $(JOBS) --build-timeout 1800 --run-timeout 3600 dv/tests_perf.list
+
+# Coverage of the tests of COVERAGE_LIST (default dv/tests.list) as make test ran them: their
+# build folders are FV_BUILD_ROOT when set (as for dv/run_tests.py), else build/tests. The merged
+# data, the report (report.txt) and the points not hit (uncovered.txt) go to
+# <build folder>/_coverage. The target fails on a missing data file, a tool failure, an unparsed
+# line and on every figure below 90% or required bin not hit that dv/coverage/known_misses
+# (mirrored in doc/known-issues.rst) does not list. Exclusions: dv/coverage/exclusions; required
+# bins of the top-level encoding tests: dv/coverage/fv_venc_enc_cov.bins.
+COVERAGE_LIST ?= dv/tests.list
+COVERAGE_ROOT ?= $(or $(FV_BUILD_ROOT),$(BUILD)/tests)
+
+coverage:
+	mkdir -p $(COVERAGE_ROOT)/_coverage
+	$(PYTHON) dv/coverage/fv_cov_report.py --build-root $(COVERAGE_ROOT) \
+	  --list $(COVERAGE_LIST) --out $(COVERAGE_ROOT)/_coverage \
+	  | tee $(COVERAGE_ROOT)/_coverage/report.txt
 
 # Each proof runs in its own folder under build/formal; sby exits non-zero on a failed or
-# undecided proof, and the PASS status line is checked as well.
+# undecided proof, and the status line of every task must read PASS as well.
+FORMAL_DIR = $(abspath $(BUILD))/formal
+
 formal:
-	mkdir -p $(BUILD)/formal
+	mkdir -p $(FORMAL_DIR)
 	for sby in dv/formal/*/*.sby; do \
 	  name=$$(basename $$sby .sby); \
 	  echo "sby: $$name"; \
-	  (cd $$(dirname $$sby) && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name $$(basename $$sby)) \
-	    > $(BUILD)/formal/$$name.log 2>&1 || { tail -20 $(BUILD)/formal/$$name.log; exit 1; }; \
-	  grep -q "DONE (PASS" $(BUILD)/formal/$$name.log || { echo "$$name: no PASS"; exit 1; }; \
+	  (cd $$(dirname $$sby) && sby -f --prefix $(FORMAL_DIR)/$$name $$(basename $$sby)) \
+	    > $(FORMAL_DIR)/$$name.log 2>&1 || { tail -20 $(FORMAL_DIR)/$$name.log; exit 1; }; \
+	  grep -q "DONE (PASS" $(FORMAL_DIR)/$$name.log || { echo "$$name: no PASS"; exit 1; }; \
+	  if grep "DONE (" $(FORMAL_DIR)/$$name.log | grep -v "DONE (PASS"; then \
+	    echo "$$name: a task did not pass"; exit 1; \
+	  fi; \
 	done
 
 elab:
@@ -100,6 +125,13 @@ synth:
 	test -s $(SYNTH_DIR)/timing_wc.rpt
 	@echo "Timing of the synthesized netlist, slow corner (ps): $(SYNTH_DIR)/timing_wc.rpt"
 	grep -E "^worst slack" $(SYNTH_DIR)/timing_wc.rpt
+
+# Mutants (doc/mutants.rst): the 30 deliberate one-line faults of dv/mutants/mutants.tsv, each
+# planted in a copy under build/mutants/<n>/ and run against its killing test; fails when a
+# mutant survives without a waiver, is not killed by the test's own check, or cannot be run.
+.PHONY: mutants
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py -j $(JOBS) --out $(BUILD)/mutants
 
 clean:
 	rm -rf $(BUILD)

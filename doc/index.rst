@@ -39,10 +39,15 @@ written. Written so far:
 - ``src.rst``: source fetch and subsampler
 - ``refc.rst``: sliding reference cache
 - ``ime.rst``: coarse integer search
-- ``fme.rst``: refinement (the fractional search is not built yet)
+- ``fme.rst``: refinement and fractional search
 - ``tq.rst``: transform, quantization and reconstruction
-- ``md.rst``: mode decision (partly built)
+- ``md.rst``: mode decision
+- ``nbr.rst``: neighbor context and motion-vector prediction
 - ``mc.rst``: motion compensation (stage 6a of the reconstruction unit)
 - ``ec.rst``: CAVLC coder and NAL packer
 - ``dbf.rst``: deblocking filter
 - ``rc.rst``: rate control
+
+Verification pages:
+
+- ``mutants.rst``: the deliberate one-line faults of ``make mutants``, their draw and results

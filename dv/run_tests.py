@@ -24,6 +24,13 @@ when it exits 0, prints no '%Error', '%Fatal', 'TEST FAILED' or assertion messag
 line of its output (apart from Verilator's own '- ' report lines) is 'TEST PASSED <name>'.
 A build failure, a timeout or a missing file is a failure.
 
+Coverage: every Verilator build is instrumented with --coverage-line (line and branch points;
+dv/coverage/fv_cov.vlt keeps the testbench and Verilator's own library out), and each run writes
+its data file to <test folder>/coverage.dat (cmd tests through dv/unit/tq/fv_ut_dpi_run.sh and
+dv/tests/fv_env_run.sh likewise), outside obj/, for make coverage. The runner deletes a test's
+data file before the run and renames it to coverage_failed.dat when the test fails, so that only
+passed runs count.
+
 Disk use: once a test has passed, the runner deletes the generated C++ and objects of its build
 (the obj/ and model/ folders in a cmd test's build folder; a shared sv build's obj/ once every
 test of that build has run and passed); a failing test keeps them for debugging.
@@ -56,8 +63,13 @@ VERILATOR_BUILD = [
     # Testbench delays computed at run time (random phases and offsets) are legal; the warning
     # only concerns scheduling performance.
     "-Wno-ZERODLY",
+    # Line and branch coverage of the RTL for make coverage (the configuration file turns it off
+    # for the testbench).
+    "--coverage-line", "dv/coverage/fv_cov.vlt",
 ]
 VERILATOR_RUN = ["+verilator+rand+reset+2"]
+COVERAGE_FILE = "coverage.dat"
+COVERAGE_FAILED = "coverage_failed.dat"
 WHOLE_DESIGN_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 FAIL_PATTERNS = re.compile(r"%Error|%Fatal|TEST FAILED|Assertion failed|[Aa]ssertion error")
@@ -229,6 +241,9 @@ def run_test(test, build_timeout, run_timeout):
     """Build and run one test; return (name, reason or None, seconds)."""
     start = time.monotonic()
     os.makedirs(test.dir, exist_ok=True)
+    for stale in (COVERAGE_FILE, COVERAGE_FAILED):
+        if os.path.exists(os.path.join(test.dir, stale)):
+            os.remove(os.path.join(test.dir, stale))
     log_path = os.path.join(test.dir, "run.log")
     env = dict(os.environ, FV_SEED=test.seed, FV_CONFIG=test.config, FV_TEST_DIR=test.dir)
     if test.kind == "sv":
@@ -237,7 +252,8 @@ def run_test(test, build_timeout, run_timeout):
             return test, reason + f" (see {os.path.relpath(build_dir(test), ROOT)}/build.log)", \
                 time.monotonic() - start
         cmd = [os.path.join(build_dir(test), "obj", "sim")] + VERILATOR_RUN + \
-            [f"+verilator+seed+{test.seed}"] + test.args
+            [f"+verilator+seed+{test.seed}",
+             "+verilator+coverage+file+" + os.path.join(test.dir, COVERAGE_FILE)] + test.args
         code, _ = run_logged(cmd, log_path, run_timeout, env=env)
     else:
         code, _ = run_logged(" ".join(test.args), log_path, run_timeout, env=env, shell=True)
@@ -247,6 +263,9 @@ def run_test(test, build_timeout, run_timeout):
         reason = judge(test, log_path, code)
     if reason:
         reason += f" (see {os.path.relpath(log_path, ROOT)})"
+        data = os.path.join(test.dir, COVERAGE_FILE)
+        if os.path.exists(data):
+            os.replace(data, os.path.join(test.dir, COVERAGE_FAILED))
     return test, reason, time.monotonic() - start
 
 

@@ -1,15 +1,19 @@
 #!/bin/sh
 # Builds and runs an environment self-test (dv/tests/fv_env_*): the reference model library
 # (make -C dv/model lib), then the Verilator build with the runner's flags, the model's include
-# folder and library and --coverage-user (shared by the tests of one top module and file list,
-# under a lock), then the run from random initial state with the seed and the test's build
-# folder as +work. With --cover FILE the coverage data file of the run is read with
+# folder and library, --coverage-user and --coverage-line with dv/coverage/fv_cov.vlt
+# (covergroups, and line and branch points of the RTL; shared by the tests of one top module and
+# file list, under a lock), then the run from random initial state with the seed and the test's
+# build folder as +work; the run's coverage data file is $FV_TEST_DIR/coverage.dat, which make
+# coverage merges. With --cover FILE the coverage data file of the run is read with
 # verilator_coverage, every covergroup bin is listed with its count, and each bin that FILE
 # names (one <covergroup>.<coverpoint>.<bin> per line, '#' comments) must have been hit.
 # Run from the repository root (as dv/run_tests.py runs cmd tests):
 #   fv_env_run.sh <test name> <top module> <file list> <seed> [--cover FILE] [plusargs...]
 # FV_TEST_DIR (set by the runner) is the test's build folder; the shared build is in
-# FV_ENV_BUILD (default: _fv_env beside it). FV_ENV_OPT, when set (e.g. -O0), is the C++
+# FV_ENV_BUILD (default: _fv_env beside it). FV_ENV_LINE=0 leaves out the line and branch points
+# (the whole-encoder builds of the encoding tests: they slow its simulation about fourfold; the
+# RTL's line coverage comes from the unit and the other top-level tests). FV_ENV_OPT, when set (e.g. -O0), is the C++
 # optimization of the Verilator build: the whole-encoder builds of the encoding tests use -O0,
 # which builds in minutes where the default takes over twenty on two cores. Prints
 # "TEST PASSED <name>" last on success.
@@ -39,16 +43,23 @@ for tool in ffmpeg verilator verilator_coverage flock python3; do
   command -v $tool > /dev/null 2>&1 || fail "$tool is missing"
 done
 key=$(echo "${top}_$flist" | tr '/.' '__')
+# Builds with and without line points are kept apart.
+[ "${FV_ENV_LINE:-1}" = 0 ] && key=${key}_noline
 obj=$shared/$key
 (
   flock 9
   make -s --no-print-directory -C dv/model lib BUILD_DIR="$shared" -j2 || exit 1
   optf=""
+  linecov="--coverage-line dv/coverage/fv_cov.vlt"
+  if [ "${FV_ENV_LINE:-1}" = 0 ]; then
+    linecov=""
+  fi
   if [ -n "${FV_ENV_OPT:-}" ]; then
     optf="OPT_FAST=$FV_ENV_OPT OPT_SLOW=$FV_ENV_OPT OPT_GLOBAL=$FV_ENV_OPT"
   fi
   verilator --binary --timing --assert --x-assign unique --x-initial unique -j 2 \
-    --timescale 1ns/1ps -Wno-ZERODLY --coverage-user ${optf:+-MAKEFLAGS "$optf"} \
+    --timescale 1ns/1ps -Wno-ZERODLY --coverage-user ${linecov} \
+    ${optf:+-MAKEFLAGS "$optf"} \
     -CFLAGS -std=c++17 -CFLAGS "-I$root/dv/model/include" \
     -f "$flist" "$shared/model/libfvm.a" --top-module "$top" -Mdir "$obj" -o sim \
     > "$obj.build.log" 2>&1 || { tail -n 40 "$obj.build.log"; exit 1; }

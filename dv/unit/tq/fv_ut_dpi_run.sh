@@ -2,7 +2,10 @@
 # Builds and runs a unit test that links the reference model library over DPI-C: the model
 # library first (make -C dv/model lib), then the Verilator build with the runner's flags plus
 # the model's include folder and library, then the run with a random initial state and the
-# seed. Run from the repository root (as dv/run_tests.py runs cmd tests).
+# seed. The build carries line and branch coverage of the RTL (--coverage-line with
+# dv/coverage/fv_cov.vlt), and the run writes its data file to the build folder, outside obj/
+# (coverage.dat, for make coverage). Run from the repository root (as dv/run_tests.py runs cmd
+# tests).
 #   fv_ut_dpi_run.sh <test name> <top module> <file list> <seed> [plusargs...]
 # FV_TEST_DIR (set by the runner) is the build folder; FV_MODEL_BUILD (default: the build
 # folder, so that tests run in parallel never share a library build) the BUILD_DIR of the
@@ -23,7 +26,7 @@ esac
 mkdir -p "$out"
 make -s --no-print-directory -C dv/model lib BUILD_DIR="$mdl" -j2
 verilator --binary --timing --assert --x-assign unique --x-initial unique -j 2 \
-  --timescale 1ns/1ps -Wno-ZERODLY \
+  --timescale 1ns/1ps -Wno-ZERODLY --coverage-line dv/coverage/fv_cov.vlt \
   -CFLAGS -std=c++17 -CFLAGS "-I$root/dv/model/include" \
   -f "$flist" "$mdl/model/libfvm.a" --top-module "$top" -Mdir "$out/obj" -o sim \
   > "$out/build.log" 2>&1 || {
@@ -31,4 +34,6 @@ verilator --binary --timing --assert --x-assign unique --x-initial unique -j 2 \
   echo "TEST FAILED $name: build"
   exit 1
 }
-"$out/obj/sim" +verilator+rand+reset+2 "+verilator+seed+$seed" +test_name="$name" "$@"
+rm -f "$out/coverage.dat"
+"$out/obj/sim" +verilator+rand+reset+2 "+verilator+seed+$seed" \
+  "+verilator+coverage+file+$out/coverage.dat" +test_name="$name" "$@"
