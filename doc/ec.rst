@@ -552,7 +552,10 @@ Designed for one 32-bit add per stage: the admission steps (one add or compare e
 the slot multiply (4 x 20) and first_mb multiply (8 x 9) in their own steps, fv_nal_join's
 chunk path (a 23-bit compare of the bits left, a 16:1 byte multiplexer and an 8-bit shift)
 and its 23-bit walk add, fv_nal_bpk's placement (6-bit subtract, 48-bit shift by up to 16).
-``make synth`` has not been run on the packer.
+Unit synthesis of the packer (``make synth SYNTH_TOP=fv_nal SYNTH_F=rtl/ec/nal.f
+SYNTH_SDC=syn/fv_unit.sdc``, multi-camera parameters, 2 ns clock, quarter-period input and
+output delays): 36,551 cells, worst setup slack +162.7 ps at the slow corner before placement
+(data paths only; the worst path ends at a BSW request output).
 
 Verification of the packer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -586,8 +589,12 @@ the ring slice start; the row stream always ready, each record for a slot not he
 release of a held slot; pair lengths; the pair source leaving fv_nal_hdr only when it holds no
 pair; no more read beats than requested; write beats after their request, w_last on the
 request's final beat, responses never ahead of bursts, strobes never all low; no STGR burst
-across 4 KB and no BSW burst across a 256-byte boundary; WPTR inside the ring; cover points on
-stalls, back-pressure, dropped slices and alignment pairs.
+across 4 KB and no BSW burst across a 256-byte boundary; WPTR inside the ring; each published
+slice moves WPTR past the channel's previous published WPTR (0 after a CH_BS_SIZE write) by
+exactly its byte count (the slice-table LEN) modulo the ring size, with 1 to S - 1 bytes, and a
+dropped slice leaves it in place (the rule by which sched sums the slices of a frame into
+BYTE_COUNT, doc/sched.rst, retirement); cover points on stalls, back-pressure, dropped slices
+and alignment pairs.
 
 Verification
 ------------

@@ -4,15 +4,16 @@
 // Function: per tag, collects the run end from the MB sequencer and the done reports of dbf,
 //   nbr and nal (slice done with RLAST); a tag with all four retires (table entry freed, one
 //   retirement per cycle). Per channel, a frame record holds the first error cause, the bus
-//   error details, T_START, the deadline, the slices and ring pointers; the frame completes
-//   when its dispatch has finished (last MB, abort, or a dropped preempted frame) and no run
-//   of it is in flight, and its completion record goes to the status write-back. Bus errors
+//   error details, T_START, the deadline, the slices, their byte sum (BYTE_COUNT) and
+//   RING_END; the frame completes when its dispatch has finished (last MB, abort, or a dropped
+//   preempted frame), no run of it is in flight and no slice length of it is in the length
+//   steps, and its completion record goes to the status write-back. Bus errors
 //   (mem_sch_err with TAGV), staging overflow (vlc_sch_ovf) and software abort (CH_ABORT) set
 //   the first cause and raise sch_abort for every tag of the frame (level, until the tag
 //   retires); a preempted frame with a cause is dropped. ABORT_DONE is raised when nothing of
 //   the channel is in flight. Holds CH_BS_WR_PTR, CH_ERR_*, CH_REF_BYTES, RING_STALL, BUSY.
 // Latency: last done report to retirement 1 cycle; completion to status record 2 cycles;
-//   slice done to CH_BS_WR_PTR 1 cycle, to the SLICE_DONE cause 2 cycles.
+//   slice done to CH_BS_WR_PTR 1 cycle, to the SLICE_DONE cause 2 cycles, to BYTE_COUNT 3.
 // Handshakes: nal_sch_sdn and mem_sch_err are always ready; dma_st and st_imm valid/ready
 //   (the completion record has priority over an immediate completion).
 module fv_sch_ret #(
@@ -370,7 +371,7 @@ module fv_sch_ret #(
   reg [NUM_CH*AW-1:0] fadr_q;
   reg [NUM_CH*32-1:0] tst_q;  // T_START
   reg [NUM_CH*32-1:0] dl_q;  // deadline
-  reg [NUM_CH*RW-1:0] rst_q;  // CH_BS_WR_PTR at frame start
+  reg [NUM_CH*32-1:0] byt_q;  // bytes of the frame's published slices (BYTE_COUNT)
   reg [NUM_CH*RW-1:0] rend_q;  // CH_BS_WR_PTR after the frame's last published slice
   reg [NUM_CH*16-1:0] slc_q;  // slices published
   reg [NUM_CH*24-1:0] tile_q;  // luma reference tiles read (saturating)
@@ -388,7 +389,7 @@ module fv_sch_ret #(
   wire [FV_CH_W-1:0] tch_q_v[0:FV_TAG_N-1];
   wire [32-1:0] dl_q_v[0:NUM_CH-1];
   wire [RW-1:0] rend_q_v[0:NUM_CH-1];
-  wire [RW-1:0] rst_q_v[0:NUM_CH-1];
+  wire [32-1:0] byt_q_v[0:NUM_CH-1];
   wire [RW-1:0] sch_reg_bs_size_v[0:NUM_CH-1];
   wire [8-1:0] code_q_v[0:NUM_CH-1];
   wire [4-1:0] fcli_q_v[0:NUM_CH-1];
@@ -405,7 +406,7 @@ module fv_sch_ret #(
     for (gv = 0; gv < NUM_CH; gv = gv + 1) begin : g_view1
       assign dl_q_v[gv]            = dl_q[gv*32 +: 32];
       assign rend_q_v[gv]          = rend_q[gv*RW +: RW];
-      assign rst_q_v[gv]           = rst_q[gv*RW +: RW];
+      assign byt_q_v[gv]           = byt_q[gv*32 +: 32];
       assign sch_reg_bs_size_v[gv] = sch_reg_bs_size[gv*RW +: RW];
       assign code_q_v[gv]          = code_q[gv*8 +: 8];
       assign fcli_q_v[gv]          = fcli_q[gv*4 +: 4];
@@ -421,11 +422,49 @@ module fv_sch_ret #(
   wire [FV_CH_W-1:0] ms_ch = tch_q_v[ms_tag];
   wire [FV_CH_W-1:0] se_ch = tch_q_v[seq_end_tag];
 
+  // Slice lengths for BYTE_COUNT (doc/formats.rst, status area: the bytes of the published
+  // slices, not RING_END minus the start, since a frame may hold more bytes than the ring). L1:
+  // WPTR minus the previous CH_BS_WR_PTR and the borrow; L2: plus CH_BS_SIZE on a borrow (a
+  // slice has 1 to CH_BS_SIZE - 1 bytes; the size is a multiple of 256, not a power of two);
+  // L3: the addition into the channel's byte count. One add per step.
+  reg                l1_v_q;  // a published slice of a started frame in L1
+  reg  [FV_CH_W-1:0] l1_ch_q;
+  reg  [     RW-1:0] l1_diff_q;  // WPTR - previous CH_BS_WR_PTR, modulo 2^RW
+  reg                l1_brw_q;  // the subtraction borrowed
+  reg                l2_v_q;  // its length in L2
+  reg  [FV_CH_W-1:0] l2_ch_q;
+  reg  [     RW-1:0] l2_len_q;  // slice length, bytes
+  wire [       RW:0] l1_sub = {1'b0, sd_wptr} - {1'b0, bsw_q_v[sd_ch]};
+  wire [       31:0] l3_sum = byt_q_v[l2_ch_q] + {{(32 - RW) {1'b0}}, l2_len_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l1_v_q  <= 1'b0;
+      l1_ch_q <= {FV_CH_W{1'b0}};
+      l2_v_q  <= 1'b0;
+      l2_ch_q <= {FV_CH_W{1'b0}};
+    end else begin
+      l1_v_q  <= sd_pub && act_q[sd_ch];
+      l1_ch_q <= sd_ch;
+      l2_v_q  <= l1_v_q;
+      l2_ch_q <= l1_ch_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sd_pub) begin
+      l1_diff_q <= l1_sub[RW-1:0];
+      l1_brw_q  <= l1_sub[RW];
+    end
+    if (l1_v_q) begin
+      l2_len_q <= l1_brw_q ? (l1_diff_q + sch_reg_bs_size_v[l1_ch_q]) : l1_diff_q;
+    end
+  end
+
   // Completion pipeline: C1 picks a channel and forms differences, C2 holds the record.
   reg                c1_v_q;
   reg  [FV_CH_W-1:0] c1_ch_q;
-  reg  [     RW-1:0] c1_diff_q;  // RING_END - ring start
-  reg                c1_neg_q;  // the difference wrapped
+  reg  [     32-1:0] c1_bytes_q;  // BYTE_COUNT
   reg                c1_late_q;  // real-time frame ended after its deadline
   reg                c2_v_q;
   reg  [   ST_W-1:0] c2_rec_q;
@@ -435,8 +474,6 @@ module fv_sch_ret #(
   reg  [ NUM_CH-1:0] ad_pick;  // ABORT_DONE this cycle (one channel)
   reg  [FV_CH_W-1:0] ad_ch;
   wire [       31:0] cp_lat = sch_tick - dl_q_v[cp_ch];
-  wire [     RW-1:0] cp_re = rend_q_v[cp_ch];
-  wire [     RW-1:0] cp_rs = rst_q_v[cp_ch];
   wire               c2_free = !c2_v_q || dma_st_ready;
 
   always @(*) begin
@@ -445,7 +482,10 @@ module fv_sch_ret #(
     ad_pick = {NUM_CH{1'b0}};
     ad_ch   = {FV_CH_W{1'b0}};
     for (i3 = NUM_CH - 1; i3 >= 0; i3 = i3 - 1) begin
-      if (act_q[i3] && dsp_q[i3] && (runs_q[i3*3 +: 3] == 3'd0)) begin
+      if (act_q[i3] && dsp_q[i3] && (runs_q[i3*3 +: 3] == 3'd0) &&
+          !(sd_pub && (sd_ch == i3[FV_CH_W-1:0])) &&
+          !(l1_v_q && (l1_ch_q == i3[FV_CH_W-1:0])) &&
+          !(l2_v_q && (l2_ch_q == i3[FV_CH_W-1:0]))) begin
         cp_pick = !c1_v_q;
         cp_ch   = i3[FV_CH_W-1:0];
       end
@@ -576,7 +616,7 @@ module fv_sch_ret #(
       if (st_frm_valid && (st_cur_ch == i5[FV_CH_W-1:0])) begin
         dl_q[i5*32 +: 32]   <= st_frm_dl;
         tst_q[i5*32 +: 32]  <= sch_tick;
-        rst_q[i5*RW +: RW]  <= bsw_q[i5*RW +: RW];
+        byt_q[i5*32 +: 32]  <= 32'd0;
         rend_q[i5*RW +: RW] <= bsw_q[i5*RW +: RW];
         slc_q[i5*16 +: 16]  <= 16'd0;
         fcli_q[i5*4 +: 4]   <= 4'd0;
@@ -590,6 +630,9 @@ module fv_sch_ret #(
         if (sd_pub && (sd_ch == i5[FV_CH_W-1:0]) && act_q[i5]) begin
           rend_q[i5*RW +: RW] <= sd_wptr;
           slc_q[i5*16 +: 16]  <= slc_q[i5*16 +: 16] + 16'd1;
+        end
+        if (l2_v_q && (l2_ch_q == i5[FV_CH_W-1:0])) begin
+          byt_q[i5*32 +: 32] <= l3_sum;
         end
         if (ab_me && (me_ch == i5[FV_CH_W-1:0]) && act_q[i5] &&
             (code_q[i5*8 +: 8] == FV_ST_OK)) begin
@@ -624,7 +667,6 @@ module fv_sch_ret #(
 
   // ---- Completion records ------------------------------------------------------------------
   reg  [ST_W-1:0] c2_rec;
-  wire [  RW-1:0] c2_bytes = c1_neg_q ? (c1_diff_q + sch_reg_bs_size_v[c1_ch_q]) : c1_diff_q;
   wire            c2_take = c2_v_q && dma_st_ready;
 
   always @(*) begin
@@ -635,7 +677,7 @@ module fv_sch_ret #(
     c2_rec[ST_RESP_LSB +: 2]     = frsp_q_v[c1_ch_q];
     c2_rec[ST_WR_LSB]            = fwr_q[c1_ch_q];
     c2_rec[ST_EADDR_LSB +: AW]   = fadr_q_v[c1_ch_q];
-    c2_rec[ST_BYTES_LSB +: 32]   = {{(32 - RW) {1'b0}}, c2_bytes};
+    c2_rec[ST_BYTES_LSB +: 32]   = c1_bytes_q;
     c2_rec[ST_SLICES_LSB +: 16]  = slc_q_v[c1_ch_q];
     c2_rec[ST_TSTART_LSB +: 32]  = tst_q_v[c1_ch_q];
     c2_rec[ST_TEND_LSB +: 32]    = sch_tick;
@@ -688,9 +730,8 @@ module fv_sch_ret #(
 
   always @(posedge clk) begin
     if (cp_pick) begin
-      c1_diff_q <= cp_re - cp_rs;
-      c1_neg_q  <= (cp_re < cp_rs);
-      c1_late_q <= sch_reg_class[cp_ch] && !cp_lat[31] && (cp_lat != 32'd0);
+      c1_bytes_q <= byt_q_v[cp_ch];
+      c1_late_q  <= sch_reg_class[cp_ch] && !cp_lat[31] && (cp_lat != 32'd0);
     end
     if (c1_v_q && c2_free) begin
       c2_rec_q <= c2_rec;

@@ -20,6 +20,7 @@ bind fv_nal fv_nal_chk #(
   .vlc_nal_row_ready  (vlc_nal_row_ready),
   .vlc_nal_row_data   (vlc_nal_row_data),
   .sch_reg_bs_size    (sch_reg_bs_size),
+  .sch_reg_bs_size_wr (sch_reg_bs_size_wr),
   .nal_sch_free_valid (nal_sch_free_valid),
   .nal_sch_free_ch    (nal_sch_free_ch),
   .nal_sch_free_slot  (nal_sch_free_slot),
@@ -67,5 +68,6 @@ bind fv_nal fv_nal_chk #(
   .ep_out_byte        (ep_out_byte),
   .ring_st_valid      (ring_st_valid),
   .ring_st_ready      (ring_st_ready),
-  .ring_st_ch         (ring_st_ch)
+  .ring_st_ch         (ring_st_ch),
+  .sl_len             (sl_len)
 );

@@ -1,7 +1,7 @@
 // fv_nal_chk: bound checker of the NAL packer fv_nal (handshakes of its external and internal
 // streams, slot ownership of the row records and releases, memory-port burst rules, slice-done
-// records). Rules on inputs check the neighbor unit; rules on outputs and internal streams
-// check fv_nal.
+// records, the write pointer's advance per published slice). Rules on inputs check the neighbor
+// unit; rules on outputs and internal streams check fv_nal.
 module fv_nal_chk #(
   parameter int NUM_CH = 8,    // channels
   parameter int CH_W   = 3,    // channel index width
@@ -23,6 +23,7 @@ module fv_nal_chk #(
   input logic                    vlc_nal_row_ready,
   input logic [       ROW_W-1:0] vlc_nal_row_data,
   input logic [NUM_CH*PTR_W-1:0] sch_reg_bs_size,
+  input logic [      NUM_CH-1:0] sch_reg_bs_size_wr,
   // Slot release, slice done, stall
   input logic                    nal_sch_free_valid,
   input logic [        CH_W-1:0] nal_sch_free_ch,
@@ -74,7 +75,9 @@ module fv_nal_chk #(
   input logic [             7:0] ep_out_byte,
   input logic                    ring_st_valid,
   input logic                    ring_st_ready,
-  input logic [        CH_W-1:0] ring_st_ch
+  input logic [        CH_W-1:0] ring_st_ch,
+  // Bytes of the ring slice in progress (slice-table LEN)
+  input logic [            31:0] sl_len
 );
 
   localparam int BEAT_B = DATA_W / 8;
@@ -261,6 +264,33 @@ module fv_nal_chk #(
   end
   a_sdn_wptr :
   assert property (nal_sch_sdn_valid |-> sdn_wptr < size_v[sdn_ch]);
+
+  // Published slice (ABT = 0): WPTR moves past the WPTR of the channel's previous published
+  // slice (0 after a CH_BS_SIZE write) by exactly the slice's bytes modulo the ring size, and a
+  // slice has 1 to S - 1 bytes; a dropped slice leaves the pointer where it was. sched sums
+  // these advances as the frame's BYTE_COUNT (doc/sched.rst, retirement).
+  logic [PTR_W-1:0] pub_wptr[NUM_CH];  // WPTR of the channel's last published slice
+  wire sdn_pub = nal_sch_sdn_valid && nal_sch_sdn_ready && !nal_sch_sdn_data[SDN_W-1];
+  longint unsigned sdn_s;  // ring size of the slice's channel
+  longint unsigned sdn_adv;  // (WPTR - previous WPTR) mod S
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CH; c++) pub_wptr[c] <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (sch_reg_bs_size_wr[c]) pub_wptr[c] <= '0;
+        else if (sdn_pub && (sdn_ch == CH_W'(c))) pub_wptr[c] <= sdn_wptr;
+      end
+    end
+  end
+  always_comb begin
+    sdn_s   = 64'(size_v[sdn_ch]);
+    sdn_adv = 0;
+    if (sdn_s != 0) sdn_adv = (64'(sdn_wptr) + sdn_s - 64'(pub_wptr[sdn_ch])) % sdn_s;
+  end
+  a_sdn_adv :
+  assert property (sdn_pub |-> (sdn_s != 0) && (64'(sl_len) == sdn_adv) && (sl_len != 32'd0) &&
+                   (64'(sl_len) < sdn_s));
 
   // Cover: ring stall, back-pressure on the outputs and the read data, dropped slices
   c_stall :

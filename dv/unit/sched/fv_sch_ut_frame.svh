@@ -43,6 +43,7 @@ class fv_sch_ut_frame;
   int fills;  // reference tile fill reports sent for its runs
   int ring_start;
   int ring_end;
+  int bytes;  // sum of the published slices' lengths (doc/formats.rst, BYTE_COUNT)
   int ev_runf[];  // RUNF of each group-start event as taken (-1: not yet)
   int rq_tag[];  // TAG of each row's QP request as taken (-1: not yet)
 

@@ -130,6 +130,7 @@ class fv_sch_ut_sb;
     end
     fr.ring_start = c.wptr;
     fr.ring_end   = c.wptr;
+    fr.bytes      = 0;
     c.cur         = fr;
     return fr;
   endfunction
@@ -548,7 +549,7 @@ class fv_sch_ut_sb;
         default:                   code = FV_ST_OK;
       endcase
       slices = fr.slices;
-      bytes  = (fr.ring_end - fr.ring_start + c.bs_size) % c.bs_size;
+      bytes  = fr.bytes;
       if (fr.first_src_seen && (w[4] > fr.first_src_tick + 1 || w[4] + 1 < fr.first_src_tick)) begin
         fv_sch_ut_log::error(
           $sformatf("%s: T_START %0d, first MB accepted at tick %0d", ctx, w[4], fr.first_src_tick
@@ -615,6 +616,7 @@ class fv_sch_ut_sb;
     if (fr == null) fv_sch_ut_log::error($sformatf("slice of channel %0d without a frame", ch));
     else begin
       fr.slices++;
+      fr.bytes += (wptr - c.wptr + c.bs_size) % c.bs_size;
       fr.ring_end = wptr;
     end
     c.wptr = wptr;
