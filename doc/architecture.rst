@@ -527,7 +527,8 @@ Error handling by draining
 A frame is aborted by a bus error on any of its requests (SLVERR or DECERR), a software abort
 of its channel or a staging-slot overflow (a bad descriptor is rejected before any MB is
 dispatched). sch then sets the tag's bit of
-FV_TAG_N-bit ``sch_abort`` (held until the tag retires) and stops dispatching the frame's MBs.
+FV_TAG_N-bit ``sch_abort`` (held until the tag retires) and stops dispatching the frame's MBs
+after its current group.
 No stage has a flush path; what each unit does with an aborted frame's MBs:
 
 .. list-table::
@@ -537,7 +538,8 @@ No stage has a flush path; what each unit does with an aborted frame's MBs:
    * - Unit
      - Behavior for MBs and requests of an aborted tag
    * - sch
-     - Dispatches no further MB of the frame; records the first cause (FV_ST_BUS_ERR,
+     - Finishes the frame's current group (so that every assigned staging slot gets a row
+       record) and dispatches no further MB of the frame; records the first cause (FV_ST_BUS_ERR,
        FV_ST_ABORTED, FV_ST_STG_OVF) in the status word; retires the tag when the done
        reports arrive; sets the channel's NEED_IDR (a following non-IDR frame completes with
        FV_ST_NEED_IDR, doc/formats.rst); raises the frame-error or abort-done interrupt.

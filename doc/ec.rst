@@ -531,6 +531,12 @@ high at the slice-end job of a dropped slice, returns the ring writer's internal
 the slice's first offset, so the channel's next slice is written where the dropped one
 started and its WPTR never covers the dropped bytes.
 
+Since slots are freed in slot order, each after its row record, the packer drains an aborted
+run only if every slot that sch assigned to it receives a record and the run's last record
+carries RUN_LAST. vlc writes a record at a row's ROW_LAST MB only (fv_vlc_mb), so sch ends an
+aborted run at the last MB of its current group, never inside it (doc/sched.rst, run end);
+fv_ec_chk checks that every RUN_LAST MB is a ROW_LAST MB.
+
 Throughput and latency
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -622,8 +628,9 @@ written from the specification against the reference model.
 
 Bound checker ``dv/assert/ec/fv_ec_chk.sv`` (bound to every fv_vlc by
 ``dv/assert/ec/fv_ec_bind.sv``): stream stability of the header, element, pair, row-record,
-STGW request and beat, and row-done streams; pair lengths at most 32; LEAD + TRAIL at most the
-MB count; at most two owned halves and releases only of owned halves; each beat after its
+STGW request and beat, and row-done streams; pair lengths at most 32; an MB header with
+RUN_LAST also carries ROW_LAST (a run, aborted runs included, ends at a row end, so every row
+that holds a staging slot gets its row record; abort below); LEAD + TRAIL at most the MB count; at most two owned halves and releases only of owned halves; each beat after its
 request, w_last on every beat, responses never ahead of beats; one size event per MB, never
 ahead of its header; cover points on back-pressure of each stream. The FIFOs, skid buffers and
 RAMs carry the common-cell checkers.

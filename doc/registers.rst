@@ -185,7 +185,8 @@ Abort sequence
 ==============
 
 1. Write 1 to ``CH_ABORT.ABORT`` (all strobes). The scheduler clears ``CH_CTRL.EN``, stops
-   dispatching the channel's MBs and marks its frames in flight aborted. Their MBs already in
+   dispatching the channel's MBs at the end of the current group and marks its frames in
+   flight aborted. Their MBs already in
    the pipeline run to its end; the memory port drops their writes and the packer discards their
    rows; reads not yet issued complete locally with an error flag. A preempted frame of the
    channel is dropped at once.

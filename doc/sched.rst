@@ -376,8 +376,16 @@ groups in this run reach the quantum and another best-effort frame waits (a pre-
 descriptor or a preempted frame): the frame is then *preempted*
 (CH_STATUS.PREEMPTED), its next group row and position are kept per channel, and it becomes a
 candidate for resumption. Real-time runs are never preempted. An aborted run (``sch_abort`` of
-its tag) ends with one more MB, flagged FRM_LAST, RUN_LAST, GRP_LAST and SLC_LAST, so that
-every unit sees the end of the run. The run end is reported to fv_sch_ret (``seq_end``, with
+its tag) ends at the last MB of its current group (the group whose slots are assigned; an
+abort before a group start ends the run at the last MB of the next group), flagged FRM_LAST,
+RUN_LAST, GRP_LAST and SLC_LAST, so that every unit sees the end of the run. The group is
+completed because every staging slot assigned at its start must receive a row record: vlc
+writes a row's record only at its ROW_LAST MB (doc/ec.rst, fv_vlc_mb), and the packer frees
+slots in slot order, each after its record (doc/ec.rst, row queue and slice order); a run cut
+inside the group would leave the slots of its unfinished rows without records and stop the
+channel's packing, so the run's RUN_LAST record, and with it the tag's retirement, would never
+come. The group's remaining MBs are coded as usual and discarded by the packer (their writes
+are dropped by mem); the drain costs at most one group of MBs. The run end is reported to fv_sch_ret (``seq_end``, with
 "frame ended" for the last MB or an abort).
 
 Belt offsets (fv_sch_d16)
@@ -404,12 +412,29 @@ Per channel, a frame record: started (CH_STATUS.BUSY, which stays 1 until the co
 record has been handed to the status write-back; CH_DESC_TAIL moves when that write's response
 returns), runs in flight, dispatch ended, first
 error cause, bus error details, T_START (the tick of the frame start, replaced by the tick of
-the frame's first MB accepted on the src stream), deadline, CH_BS_WR_PTR at the frame start,
-RING_END and SLICES (from the published slices), reference tiles (``rfc_sch_fill``, 256 bytes
-each, copied into CH_REF_BYTES at frame end). The frame completes when its dispatch has
-ended and no run of it is in flight; its completion record (code, bus error details,
-BYTE_COUNT = RING_END - start modulo CH_BS_SIZE, SLICES, T_START, T_END = TICK, RING_END, the
-deadline miss flag) goes to fv_sch_dma after two registered stages.
+the frame's first MB accepted on the src stream), deadline, RING_END (CH_BS_WR_PTR at the
+frame start, then the WPTR of each published slice), SLICES and BYTES (from the published
+slices), reference tiles (``rfc_sch_fill``, 256 bytes each, copied into CH_REF_BYTES at frame
+end). The frame completes when its dispatch has ended, no run of it is in flight and no slice
+length of it is still in the length steps below; its completion record (code, bus error details,
+BYTE_COUNT = BYTES, SLICES, T_START, T_END = TICK, RING_END, the deadline miss flag) goes to
+fv_sch_dma after two registered stages.
+
+BYTE_COUNT follows doc/formats.rst (status area): the bytes of the frame's published slices,
+SPS and PPS included (they belong to the frame's first slice); a dropped slice (ABT = 1) is
+not counted. It is a sum of slice lengths, not RING_END minus the start offset: a frame may
+hold more bytes than the ring (only each slice must fit, doc/formats.rst, bitstream ring), and
+a frame whose bytes fill the ring exactly ends where it started. The length of a published
+slice is its WPTR minus CH_BS_WR_PTR before it (the offset after the previous published slice;
+a dropped slice leaves the ring writer at its first offset, doc/ec.rst, abort), taken modulo
+CH_BS_SIZE by one conditional addition of CH_BS_SIZE when the subtraction borrows (CH_BS_SIZE
+is any multiple of 256, not only a power of two, so the offset bits are never masked); a slice
+has 1 to CH_BS_SIZE - 1 bytes, so one addition suffices and a length of 0 never occurs. Three
+registered steps, one add each: L1 the 28-bit subtraction and its borrow, L2 the conditional
+addition, L3 the 32-bit accumulation into the channel's BYTES (cleared at the frame start). A
+slice is counted only while its channel has a frame started, like SLICES and RING_END. The
+length steps add at most one cycle to the completion of a frame whose last slice was just
+published.
 
 First cause (only while the frame has none): a bus error report with TAGV = 1 of the channel
 (BUS_ERROR), ``vlc_sch_ovf`` of one of its tags (STAGING_OVERFLOW), a CH_ABORT write or a soft
@@ -467,35 +492,42 @@ rate-control mode of the frame in progress) in fv_sch_start; NEXT_ROW, the next 
 and STG_USED in fv_sch_seq; D16_L0 and D16_L1 in fv_sch_d16; T_START in fv_sch_ret. The RC_*
 fields belong to rc and the PK_* fields to nal (doc/interfaces.rst, rate control; the packer
 fields of doc/formats.rst). POC is taken from every descriptor and not kept. SLICE_IDX, SEQ_OK,
-STG_RD and STG_SEQ are not held in sched (the slice table and the staging row sequence belong
-to nal and vlc, which are not connected at the top level yet). CH_CTRL.EN rising resets
+STG_RD and STG_SEQ are not held in sched: the slice table and the staging row sequence belong
+to nal and vlc. CH_CTRL.EN rising resets
 NEED_IDR (to 1), frame_num, the staging slot counters and CH_DL_MISS.
 
-Operation without the pipeline units
-------------------------------------
+Operation at the top level
+--------------------------
 
-In this revision fv_venc instantiates the register file, the command processor and the memory
-port; the pipeline units (src, rfc, ime, fme, md, tq/mc, nbr, dbf, vlc/nal, rc) are not
-connected, and their inputs to sch are held idle: ready 0 on the MB command streams, the
-group-start events and the row QP requests; no QP answer, no motion, done, overflow, slice or
-fill report. Then the command processor does the following, and nothing else:
+fv_venc instantiates the register file, the command processor, the memory port, source fetch
+(src), rate control (rc) and the MB pipeline fv_venc_pipe (refc, ime, rfn, fme, md, nbr, mc,
+tq, dbf, vlc, nal); every input of the command processor above is driven by its unit. A frame
+then runs as this page states, end to end:
 
-* descriptors are fetched on client desc for every enabled channel whose doorbell is ahead of
-  its TAIL;
-* failing descriptors (BUS_ERROR on the fetch, BAD_DESCRIPTOR, NEED_IDR, SKIPPED_LATE) complete
-  with their status area written, TAIL advanced, CH_STATUS.LAST_* updated and FRAME_ERR (or
-  FRAME_DONE for SKIPPED_LATE) and DESC_EMPTY raised, also while another channel's frame waits
-  (pre-checks);
-* bus errors are captured in CH_ERR_*;
-* the first valid descriptor starts a frame: its table entry becomes valid, CH_STATUS.BUSY is
-  1, the sequencer waits for staging slots and then offers the group-start event and the first
-  row QP request, which are never taken. The frame never completes: its status area is not
-  written, TAIL stays, no FRAME_DONE is raised, GSTATUS.IDLE stays 0. Valid descriptors of the
-  same or other channels wait behind it (fetched, and pre-checked);
-* CH_ABORT of a channel without a started frame completes at once (ABORT_DONE); CH_ABORT of the
-  channel with the started frame sets its cause ABORTED and ``sch_abort`` of its tag, but the
-  drain needs the pipeline (the row QP request and group-start event stay offered), so the
-  frame does not complete and ABORT_DONE is not raised. Soft reset or a hard reset clears it.
+* its descriptor is fetched on client desc, checked, and either completes at once (failing
+  codes) or starts a frame: table entry, CH_STATUS.BUSY, GSTATUS.IDLE low;
+* the sequencer waits for staging slots, sends the group-start events and row QP requests,
+  which rfc and rc take, and issues the MB commands to src, rfc and nbr; the pipeline reads the
+  source (client SRC) and writes the reconstruction (RECW), colocated data (COLW), row staging
+  (STGW) and, through the packer, the bitstream ring and slice table (STGR, BSW);
+* the tag retires after the run end and the done reports of dbf, nbr and nal; the frame's
+  completion record is written as its status area, CH_DESC_TAIL advances, and SLICE_DONE (per
+  published slice), FRAME_DONE and DESC_EMPTY are raised; GSTATUS.IDLE returns to 1;
+* a frame slice of a real-time channel waits for an empty bitstream ring (doc/formats.rst,
+  bitstream ring): the frame stays in flight with CH_STATUS.RING_STALL while other channels'
+  frames are fetched, checked, coded and completed;
+* CH_ABORT of a channel with a started frame sets its cause ABORTED; the run ends, the units
+  drain, the frame completes with FSTAT ABORTED and ABORT_DONE is raised after its status
+  write; CTRL.SOFT_RST then finds the command processor idle and completes.
+
+CH_CTRL.EN cleared while a frame is in flight lets that frame finish (BUSY stays 1 until its
+status is written) and stops further fetches of the channel. Its rising edge resets the
+channel's context, the staging slot counters included (register copies, above); software sets
+it again only after BUSY has fallen: the register file does not refuse the write while BUSY is
+1, and the reset would then drop the count of the slots the frame in flight still holds.
+
+The top-level tests ``fv_venc_top_desc_*`` and ``fv_venc_top_rst_*`` (``dv/tests.list``) check
+these sequences through the pins; the encoding tests ``fv_venc_enc_*`` check the byte streams.
 
 Latencies (core cycles)
 -----------------------
@@ -510,7 +542,7 @@ Latencies (core cycles)
   register, FIFO); then one MB per cycle at most, each row start waiting for its QP answer;
 * failing descriptor: choice to completion record 1 + beats + 4, record to AW request 2, write
   response to TAIL 1, to the interrupt record about 3 more;
-* last done report of a frame's last run to its status write request: about 5.
+* last done report of a frame's last run to its status write request: about 6.
 
 These figures come from the RTL structure; none is measured by a test yet.
 

@@ -8,7 +8,7 @@
 //   belt tops into three FIFOs (src, rfc, nbr). A best-effort run ends at a group boundary
 //   when a checked real-time frame waits or its quantum is used and another frame waits
 //   (preemption: the frame's next group row and position are kept per channel); an aborted
-//   run ends with one more MB flagged FRM_LAST, RUN_LAST, GRP_LAST and SLC_LAST.
+//   run ends at its group's last MB, flagged FRM_LAST, RUN_LAST, GRP_LAST and SLC_LAST.
 // Latency: run start to group event 4 cycles; group event to first MB command 3 cycles plus
 //   the row QP answer; then one MB per cycle at most (row starts wait for rate control).
 // Handshakes: valid/ready streams with registered valid and data (FIFO outputs for the MB
@@ -342,7 +342,9 @@ module fv_sch_seq #(
                               (!cls_q && (st_wait_rt ||
                                           (st_wait_be && ((gcnt_q + 8'd1) >=
                                                           sch_reg_quantum_v[ch_q]))));
-  wire f_fin = w_abt || (f_glast && e_run);  // this MB ends the run
+  // An aborted run ends at its group's last MB: every row holding a slot gets its ROW_LAST MB
+  wire f_fin = f_glast && e_run;  // this MB ends the run
+  wire f_aend = w_abt && f_glast;  // the aborted run's last MB
   wire f_slast = (slh_q == FV_SLH_ROW) ? w_xlast : (slh_q == FV_SLH_GROUP) ? f_glast : f_flast;
   reg [FV_MBF_N-1:0] w_flg;
   reg [FV_MBH_W-1:0] w_hdr;
@@ -350,15 +352,15 @@ module fv_sch_seq #(
   always @(*) begin
     w_flg = {FV_MBF_N{1'b0}};
     w_flg[FV_MBF_FRM_FIRST] = (pos_q == {FV_POS_W{1'b0}});
-    w_flg[FV_MBF_FRM_LAST] = f_flast || w_abt;
+    w_flg[FV_MBF_FRM_LAST] = f_flast || f_aend;
     w_flg[FV_MBF_RUN_FIRST] = runf_q;
     w_flg[FV_MBF_RUN_LAST] = f_fin;
     w_flg[FV_MBF_GRP_FIRST] = w_x0 && (r_q == 2'd0);
-    w_flg[FV_MBF_GRP_LAST] = f_glast || w_abt;
+    w_flg[FV_MBF_GRP_LAST] = f_glast;
     w_flg[FV_MBF_ROW_FIRST] = w_x0;
     w_flg[FV_MBF_ROW_LAST] = w_xlast;
     w_flg[FV_MBF_SLC_FIRST] = w_x0 && s_row0;
-    w_flg[FV_MBF_SLC_LAST] = f_slast || w_abt;
+    w_flg[FV_MBF_SLC_LAST] = f_slast || f_aend;
     w_flg[FV_MBF_SLC_ROW0] = s_row0;
     w_flg[FV_MBF_QPD] = w_x0 && !s_row0;
     w_hdr = {FV_MBH_W{1'b0}};

@@ -5,7 +5,9 @@ bind fv_vlc fv_ec_chk #(
   .AW_W  (FV_MRQ_W),
   .DATA_W(FV_MEM_DATA_W),
   .ROW_W (FV_ROWR_W),
-  .ADDR_W(FV_MEM_ADDR_W)
+  .ADDR_W(FV_MEM_ADDR_W),
+  .RUNL_B(FV_TVH_MBH_LSB + FV_MBH_FLG_LSB + FV_MBF_RUN_LAST),
+  .ROWL_B(FV_TVH_MBH_LSB + FV_MBH_FLG_LSB + FV_MBF_ROW_LAST)
 ) u_fv_ec_chk (
   .clk              (clk),
   .rst_n            (rst_n),

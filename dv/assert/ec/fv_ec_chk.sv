@@ -6,7 +6,9 @@ module fv_ec_chk #(
   parameter int AW_W   = 8,    // FV_MRQ_W
   parameter int DATA_W = 128,  // memory-port data width
   parameter int ROW_W  = 8,    // FV_ROWR_W
-  parameter int ADDR_W = 40    // byte address width
+  parameter int ADDR_W = 40,   // byte address width
+  parameter int RUNL_B = 0,    // bit of FV_MBF_RUN_LAST in the header
+  parameter int ROWL_B = 0     // bit of FV_MBF_ROW_LAST in the header
 ) (
   input logic                clk,
   input logic                rst_n,
@@ -112,6 +114,12 @@ module fv_ec_chk #(
       vlc_sch_ovf_valid
     }
   ));
+
+  // A run ends at a row end: vlc writes a row record only at the row's last MB, and the packer
+  // waits for a record in every assigned staging slot and for the run's RUN_LAST record
+  // (doc/ec.rst, row queue and slice order; doc/sched.rst, run end, aborted runs included)
+  a_run_row_end :
+  assert property (tq_vlc_hdr_valid && tq_vlc_hdr_data[RUNL_B] |-> tq_vlc_hdr_data[ROWL_B]);
 
   // Streams: once valid, valid and payload hold until the transfer
   a_hdr_hold :
