@@ -5,64 +5,41 @@ Known issues
 Features of the first release not yet built, missed targets, failing tests, weaknesses and
 checks not yet run, one line and a reason each. A release has none of the first three kinds.
 
-Units not yet built or not yet at the top level
-===============================================
+Units and the top level
+=======================
 
-At the top level: the register file, its crossing and the interrupt, the command processor
-(sched), the memory port (mem), source fetch (src) and rate control (rc). APB accesses work as
-doc/registers.rst states; descriptors are fetched, checked and completed with their status when
-they fail a check; a valid frame starts, gets its first row QP from rc, waits for the
-group-start event of the reference cache and never completes (doc/sched.rst, operation without
-the pipeline units). Unit tests: ``fv_src_128``, ``fv_src_64`` (src), ``fv_rc``,
-``fv_rc_narrow`` (rc).
+Every unit of the first release is instantiated in ``fv_venc`` in both configurations: the
+register file, the command processor (sched), the memory port (mem), source fetch (src) and
+rate control (rc) in rtl/top/fv_venc.v, and the MB pipeline (refc, ime, rfn, fme, md, nbr, mc,
+tq, dbf, vlc, nal) in rtl/top/fv_venc_pipe.v. The top-level encoding tests (``fv_venc_enc_*``,
+doc/testplan.rst) code IDR and P frames of one or two channels end to end, bit-exact with the
+reference model and with ffmpeg's decode. B frames, preemption, the CBR and VBR regulators and
+several channels under load are not yet exercised at the top level (doc/testplan.rst, status
+planned).
 
-Built but not yet instantiated in ``fv_venc``:
+Figures of the encoding tests (small frames of at most 128 MBs, so the pipeline never reaches
+its steady state; these are not the requirements' 1280x720 figures, which ``make perf``
+measures): core cycles per MB 552.2 (``fv_venc_enc_ipp_multicam``) and 716.7
+(``fv_venc_enc_ipp_sensor``), against the requirements' 240; luma reference bytes per MB 256
+and 512. Each frame of a channel starts after the previous frame's last write response (below),
+and a small frame is mostly pipeline fill and drain.
 
-- tq (transform, quantization, reconstruction datapath; unit tests ``fv_tq_blk4``, ``fv_tq_mb``);
-- ec (CAVLC coder, NAL header, emulation prevention and ring blocks; unit tests ``fv_vlc_res``,
-  ``fv_vlc``, ``fv_vlc_pack``, ``fv_vlc_pack_hdr``; the packer top ``fv_nal``: ``fv_nal_multicam``,
-  ``fv_nal_sensor``);
-- refc (sliding reference cache; unit tests ``fv_rfc_multicam``, ``fv_rfc_sensor``);
-- ime (coarse integer search; unit tests ``fv_ime_multicam``, ``fv_ime_sensor``,
-  ``fv_ime_multicam_lat5``);
-- dbf (deblocking filter; unit tests ``fv_dbf``, ``fv_dbf_sensor``);
-- mc (motion compensation, stage 6a of tq; unit tests ``fv_mc_multicam``, ``fv_mc_sensor``);
-- rfn (refinement half of fme; unit tests ``fv_rfn_multicam``, ``fv_rfn_sensor``);
-- fme (fractional half with its FME_ON = 0 bypass; unit tests ``fv_fme_bypass_multicam``,
-  ``fv_fme_bypass_sensor``, ``fv_fme_frac_multicam``, ``fv_fme_frac_sensor``).
-
-Their timing on their own is under missed targets.
-
-- sched: without the pipeline units a CH_ABORT of a started frame does not complete
-  (ABORT_DONE is not raised: the group-start event stays offered and cannot be withdrawn); a
-  hard reset clears it; a soft reset does not complete (its drain waits for sch_stat_idle, which
-  stays 0 while the frame's tag is valid), against doc/sched.rst:
-  ``fv_venc_top_rst_started_multicam`` and ``fv_venc_top_rst_started_sensor`` fail for this
-  reason (dv/tests.known_fail).
-- sched: the MB sequencer, preemption, the belt offsets, retirement and frame completion are
-  tested by the unit testbench of the command processor (``fv_sch_cmd_*``, dv/unit/sched) only,
-  not at the top level.
+- sched: CH_CTRL.EN set while CH_STATUS.BUSY is 1 resets the staging slot counters under the
+  frame in flight (fv_sch_seq's count of slots in use wraps; fv_sch_chk a_stg_used); the
+  register rules accept the write.
+- sched: preemption and the belt offsets are tested by the command processor's unit testbench
+  only; retirement and frame completion run in ``fv_venc_top_*`` and the encoding tests.
 - sched: frames of one channel do not overlap in the pipeline: the next frame of a channel
   starts after the previous frame's status write response (the reference ordering), which
   loses the pipeline drain at each frame boundary of a single channel.
 - sched: the context record is held as per-channel registers, not a RAM; SLICE_IDX, SEQ_OK,
-  STG_RD and STG_SEQ are not held (they belong to nal and vlc, not yet at the top level).
+  STG_RD and STG_SEQ are not held (they belong to nal and vlc).
 - sched: CH_STATUS.BUSY can read 0 for a few cycles before CH_DESC_TAIL advances at the end of a
   status write.
-- refc and ime are not connected at the top level yet: with refc there, sch would dispatch MBs
-  and src and rfc would read the source and reference frames, while ime waits for nbr's
-  predictor; the top-level tests check the behaviour without the pipeline units
-  (doc/sched.rst) and are revised when the chain through nbr and rfn is connected.
 - refc: sensor-node B fills need 198 cycles per column with memory streaming at full rate (6
   tiles of 32 beats), no margin under the 200-cycle stage budget.
 - refc: the data of an SLVERR or DECERR fill read is written into the belt as returned; sch
   aborts the frame.
-- ime: sensor-node B frames: the lease is 3 tile columns wide and a subsampled read has 4
-  elements, so element 3 of every request lies one column right of the lease; ime discards it,
-  but rfc reads a bank word there that a fill may write in the same cycle (doc/ime.rst, read
-  requests); the interface and rfc need a change before ime and rfc are connected in the
-  sensor-node configuration. ``fv_rfc_sensor_srd_partial`` fails for this reason
-  (dv/tests.known_fail).
 - fme: the fractional search takes P 88 / 89 and B 171 / 178 cycles per MB (multi-camera /
   sensor-node; ``fv_fme_frac_*``), above the 72 / 168 estimates of doc/algorithms-me.rst (Cycle
   budgets), within the 200-cycle stage budget; about 395,000 cells and 50,700 flip-flops in ORFS
@@ -75,51 +52,63 @@ Their timing on their own is under missed targets.
   read of doc/refc.rst, not the 2-cycle read that doc/algorithms-me.rst budgets; measured by
   ``fv_rfn_multicam`` and ``fv_rfn_sensor`` (P 125 with three windows, 90 with two, B 160, I 28).
 - md (mode decision; unit tests ``fv_md_multicam``, ``fv_md_multicam_b8bi``, ``fv_md_sensor``):
-  ``fv_md_multicam`` checks 916 MBs of I, P and B frames against the model's decisions and
-  measures 189.4 / 186.0 / 186.2 cycles per I / P / B MB with every neighbour ready.
-- md: a job's 32x32 region (doc/md.rst, belt reads) is read whole while the MC-reachable rule
-  bounds only the window; its last block row (column) can pass the belt's last row (the lease's
-  right edge) by up to 8 pixels, against doc/interfaces.rst: ``fv_md_sensor`` fails
-  (dv/tests.known_fail).
-- md: sensor-node 282 / 274 / 290 cycles per I / P / B MB (``fv_md_sensor``), above the 200-cycle
-  stage budget: F holds one MB from header to push with one interpolator per list, and in
-  rows-in-turn order each context query waits for the previous MB's coding-final write-back.
-- md: F holds one MB from header to push with one interpolator per list; on a bench outside the
-  suite P MBs took 191 to 243 and B MBs 183 to 260 cycles per MB with the scoreboard driven from
-  md's headers and random tq back-pressure (multi-camera), above the 200-cycle budget in several
-  runs; a second interpolator per list and overlapping the next MB's copy are the planned fix.
-- md: not timed on its own (its ORFS synthesis did not finish); region reuse in fv_md_breg is not
-  built; the unit tests cannot check MBs that fall back to I_PCM (they refuse such frames);
-  fv_md has no BRD_LAT parameter, which doc/md.rst (Ports of fv_md) lists.
+  ``fv_md_multicam`` checks 912 MBs of I, P and B frames against the model's decisions and
+  measures 182.3 / 183.0 / 187.0 cycles per I / P / B MB (longest interval 202 / 211 / 215) with
+  every neighbour ready; ``fv_md_sensor`` 196.0 / 195.7 / 199.5 (longest 214 / 221 / 245).
+- md: sensor-node B MBs average 199.5 cycles (``fv_md_sensor``), 0.5 under the 200-cycle stage
+  budget: in rows-in-turn order each MB's context waits for the previous MB's coding-final
+  write-back, so the time per MB is md's context-to-header latency (the Intra4x4 loop, about 184
+  cycles) plus reconstruction's write-back latency, which the unit test models as 4 cycles; at
+  the top level the sensor-node configuration exceeds 200 cycles per MB by about tq's latency.
+- md: F holds one MB with one interpolator per list (a second interpolator is not built); B MBs
+  whose F work outlasts the loop reach 245 cycles (``fv_md_sensor``). The earlier
+  random-back-pressure figures (P up to 243) were not re-measured; the unit tests measure with
+  every neighbour ready only.
+- md: synthesized alone before its last four changes (``make synth SYNTH_TOP=fv_md
+  SYNTH_F=rtl/md/md.f SYNTH_SDC=syn/fv_unit.sdc``: worst slack +327.1 ps, 714,392 cells); those
+  changes (overlapped block reads, context from the response, the running J_I4) are not
+  synthesized; region reuse in fv_md_breg is not built; the unit tests cannot check MBs that
+  fall back to I_PCM (they refuse such frames); fv_md has no BRD_LAT parameter, which doc/md.rst
+  (Ports of fv_md) lists.
 - mc: sensor-node MBs with Bi in every quadrant take 193.8 cycles per MB with 100-cycle chroma
   reads (``fv_mc_sensor``; 6 cycles of margin under the 200-cycle stage budget).
 - mc: the unit tests do not exercise FV_MRSP_DROP responses (aborted frames) or belt read
   latency beyond 8 cycles.
-- nbr (neighbor context and motion-vector prediction): built (doc/nbr.rst), not yet at the top
-  level; unit tests ``fv_nbr_multicam``, ``fv_nbr_sensor``, ``fv_nbr_break_all``. Not checked by
-  them: the request timing of colr (t + 3) and colw (t + 5), ready independence from valid, the
+- nbr (neighbor context and motion-vector prediction, doc/nbr.rst): unit tests
+  ``fv_nbr_multicam``, ``fv_nbr_sensor``, ``fv_nbr_break_all``. Not checked by them: the request
+  timing of colr (t + 3) and colw (t + 5), ready independence from valid, the
   colocated buffer held full; PMV values of FIN = 0 answers are unspecified and not compared.
 - ec: the packer does not suspend slices (no PK_* save and restore); it reserves ring space per
   slice, so a channel waits for space before its ring is full (group slices reserve three more
   rows at slot size; frame slices wait for an empty ring).
 - ec: fv_nal_join starts a row's staging reads only after the previous row's last chunk, so each
-  row adds one read latency; the 2,500-cycle slice-done latency is not measured.
+  row adds one read latency (see the slice-done latency under missed targets).
 - ec: the packer unit tests do not exercise reset under traffic, a CH_CTRL.EN rise mid-stream,
   the RWF_OVF path or DECERR responses (SLVERR only) (doc/ec.rst, verification of the packer).
 - ec: the packer waits for a row record for every assigned staging slot and a RUN_LAST record
-  for every run, aborted runs included; a record that never comes stops that channel's packing.
-- ``fv_tq_blk4`` (the block-level tq pipeline) is used by fv_md_i4loop, which is not at the top
-  level yet.
-
-Tests and measurements
-======================
-
-- Every test of doc/testplan.rst with status planned: not written yet, because the units it
-  exercises are not at the top level.
-- Top-level encoding tests (IDR and P frames, NV12 and I420, crop, slice heights, panning,
-  random AXI latency, ring wrap): not possible until the pipeline is at the top level.
-- Switch-point cover points (cg_switch of dv/env/fv_env_cov.sv): not sampled; only the top-level
-  environment's monitor of the scheduler produces them, and no top-level encoding test exists.
+  for every run; sch therefore ends an aborted run at its current group's last MB (doc/sched.rst,
+  run end), so an abort drains after at most one group of MBs (not measured in cycles).
+- nbr: its unit testbench still builds aborted runs that end one MB after the abort in mid-row
+  (dv/unit/nbr/fv_nbr_ut_frame.svh), where sch now ends them at the group's last MB.
+- Every test of doc/testplan.rst with status planned is not written yet: at the top level B
+  frames, preemption, several channels under load, the group-switch, ring-full preemption and
+  read-error races, the regulators and the CBR and VBR modes.
+- coverage: the top-level encoding tests miss the B-frame cover points
+  (``bin:cg_mb.cp_kind.b_*``, ``bin:cg_part.x_part_stype.*_x_b``,
+  ``bin:cg_slice.x_stype_height.b_x_*``; no top-level B-frame test yet) and the switch points
+  (``bin:cg_switch.cp_point.*``; nothing samples cg_switch: the top-level environment has no
+  monitor of the scheduler's channel switches), accepted in dv/coverage/known_misses.
+- coverage: the encoding tests also miss, accepted in dv/coverage/known_misses: the Intra16x16
+  vertical and plane modes (``bin:cg_i16.cp_mode.vertical``, ``bin:cg_i16.cp_mode.plane``; on
+  their content, the ramps of ``fv_venc_enc_qp_multicam`` included, the model chooses
+  horizontal and DC only); the clamped centers ``bin:cg_center.cp_side.top``,
+  ``bin:cg_center.x_side_cause.bottom_x_frame`` and ``bin:cg_center.x_side_cause.top_x_belt``
+  (the panning tests move left, right and down only); ring wraps inside a start code and at a
+  slice end (``bin:cg_ring.cp_wrap.start_code``, ``bin:cg_ring.cp_wrap.slice_end``; the ring
+  test sizes its ring for a wrap inside 00 00 03). The environment's self-test
+  ``fv_env_sb_cover`` hits them against the model alone. Line and branch coverage of the RTL
+  from ``make test``: 98.0% of lines and 99.2% of branches (``make coverage``), every unit folder
+  at 93.6% of lines or more.
 - Clamped-center cover points left_x_frame and top_x_frame: not hit by fv_env_sb_cover; the
   model's search does not produce them on its content (reason in dv/tests/fv_env_cov.bins), and
   they are neither shown reachable nor excluded.
@@ -127,9 +116,6 @@ Tests and measurements
   the row staging slots, are not checked; it checks frames that complete with FSTAT OK.
 - The cycle watchdog cannot catch a hang inside a call that consumes no simulated time (model
   calls over DPI-C, ffmpeg); the test runner's time-out catches it.
-- ``make perf``: ``dv/tests_perf.list`` holds no test yet, so the target has nothing to run and
-  no figure is measured (cycles per MB, reference bytes per MB, frame-start and slice-done
-  latency, regulator accuracy).
 
 Weaknesses
 ==========
@@ -137,26 +123,24 @@ Weaknesses
 - Memory port: a bus error that finds the same client's previous report still pending is only
   counted (``mem_sch_err_lost``); its frame is not aborted (doc/mem.rst, error routing).
 - CAVLC: the per-channel row counter SEQ of the staging header needs a clear from sched when
-  ``CH_CTRL.EN`` rises; the signal is specified but not driven until sched's command processor
-  is wired (doc/ec.rst).
+  ``CH_CTRL.EN`` rises; the signal is specified (doc/ec.rst) but fv_vlc has no input for it yet.
 - Soft reset: the drain with all write strobes low (doc/registers.rst, soft reset) is not built.
-- ``CH_REF_BYTES``: counted from the fill reports of rfc, which nothing drives yet.
 - Reference model: its staging-slot image follows an earlier revision of doc/formats.rst in
   places; the scoreboard compares byte streams and reconstructions only, not staging slots.
 - Sensor-node: coding rows in turn makes every P and B MB wait for its left neighbor's mode
   decision (doc/architecture.rst); its throughput is bounded by that dependence.
+- Coverage counts only elaborated code: generate branches that no tested configuration selects
+  carry no point. --coverage-line is in every unit and top-level sv build: builds about a third
+  slower, simulation about 1.7 times slower on a unit test; UNOPTFLAT is waived in those builds
+  (dv/coverage/fv_cov.vlt), where line points make Verilator report false loops.
 - Verilator checks no X: the checkers' "no X on valid" rules cannot fire in Verilator runs; the
   random initial state is the substitute until the gate-level check runs.
 - Verilator evaluates ``$stable`` and ``$past`` wrongly inside generate loops of more than one
   iteration: the checkers that need them per element are written without them.
 - The SDC has no max-delay constraints on the handshake and asynchronous-FIFO crossing paths.
 - Refinement to fractional handoff: one belt block per write (doc/interfaces.rst, FV_RFG).
-- Top-level descriptor test: only client desc issues AXI bursts, so cross-ID reordering of the
-  memory model is not exercised; SKIPPED_LATE, the non-IDR size check, STAGING_OVERFLOW and
-  frame completion need the pipeline units.
-- Top-level tests: parts (b), (d), (e) of ``fv_venc_top_desc_*`` and parts 4 and 5 of
-  ``fv_venc_top_rst_*`` check doc/sched.rst, operation without the pipeline units; they change
-  when the units take MB commands.
+- Top-level descriptor test: SKIPPED_LATE, the non-IDR size check and STAGING_OVERFLOW are not
+  exercised; its valid frames are IDR frames of at most 64x48 pixels.
 - CH_STATUS.DESC_EMPTY after a soft reset with CH_DESC_HEAD not 0 is not specified and not
   checked.
 - Top-level tests start with test_en = 1 for two PCLK cycles in reset: two-state simulation
@@ -205,29 +189,54 @@ Weaknesses
 Missed targets
 ==============
 
-None measured so far: the throughput, latency and bandwidth targets are not measured yet (above).
+Measured by ``make perf`` (dv/tests_perf.list, 1280x720 IDR and P frames of a panning texture,
+one-row slices, multi-camera):
+
+- Slice-done latency (``fv_venc_enc_perf_multicam``): worst 21,096 core cycles from the last
+  MB's coarse-search entry to the SLICE_DONE interrupt, target 2,500. IDR frame mean 13,698: the
+  first row of a group about 7,500, each further row of the group about 4,000 to 4,800 more, at
+  about 4,660 bytes per slice (the packer joins a group's rows one after the other at about one
+  byte per cycle). P frame mean 1,669, worst 2,603.
+- Cycles per MB at 1280x720: 216.7 over IDR + P (I 186.9, P 246.6); the average meets the 240
+  of the requirements, the P frame alone does not; B frames not measured. Luma reference reads:
+  978.5 bytes per MB on the panning P frame (target 1,100, met).
+- ``fv_venc_enc_perf_sensor``: at 352x288 md's block reads reached tile row 3 of the 48-row P
+  belt (rfc bank address out of range, fv_ram_sp_chk); md now reads only the partitions of each
+  job's window (doc/md.rst), which made the small sensor-node encoding tests pass, but this run
+  has not been repeated since. The requirements state no sensor-node figure, so it only prints.
+- ``make perf`` has no test of the real-time start latency or the regulators yet.
+
 Timing at the slow corner against the clocks of the requirements, data paths only (the recovery
 and removal checks of the unbuffered reset nets wait for the layout flow, syn/sta.tcl):
 
-- ``make synth`` (fv_venc_multicam as connected now: register file, command processor, memory
-  port, source fetch, rate control): worst slack +379.6 ps; core 2 ns, AXI 2.5 ns, APB 10 ns.
+- ``make synth`` of the whole multi-camera configuration with the pipeline connected: not
+  measured. The first run was killed by the machine's out-of-memory handler during Yosys's
+  optimization (10.6 GB peak after an hour, with other builds running); a second run with
+  SYNTH_HIERARCHICAL=1 had not finished its gate mapping after more than two hours. The last
+  figure of the top level, before the pipeline was connected (register file, command processor,
+  memory port, source fetch, rate control), was +379.6 ps; core 2 ns, AXI 2.5 ns, APB 10 ns.
+  Every unit's own figure is below; the paths between units are not timed.
 - Units on their own with syn/fv_unit.sdc (2 ns, a quarter period of input and output delay),
   each by ``make synth SYNTH_TOP=<top> SYNTH_F=<file list> SYNTH_SDC=syn/fv_unit.sdc``:
   fv_tq_mb (rtl/tq/tq.f) +61.9 ps, fv_src (rtl/src/src.f) +761.2 ps, fv_rc (rtl/rc/rc.f)
   +666.4 ps, fv_rfc (rtl/refc/refc.f) +296.4 ps, fv_ime (rtl/ime/ime.f) +447.7 ps, fv_dbf
   (rtl/dbf/dbf.f) +123.2 ps, fv_vlc (rtl/ec/ec.f) +617.9 ps, fv_nal (rtl/ec/nal.f) +162.7 ps,
   fv_mc (rtl/tq/mc.f) +423.3 ps, fv_rfn (rtl/fme/rfn.f) +596.1 ps, fv_nbr (rtl/nbr/nbr.f)
-  +508.5 ps, fv_fme (rtl/fme/fme.f) +351.8 ps.
+  +508.5 ps, fv_fme (rtl/fme/fme.f) +351.8 ps, fv_md (rtl/md/md.f) +327.1 ps (before its last
+  changes, above), fv_sch_cmd (rtl/sched/sched_cmd.f) +160.9 ps (before the aborted-run end
+  change).
 
 Checks not yet run
 ==================
 
-- coverage (90% of lines and branches, the test plan's cover points): not run; it starts once
-  every unit runs at the top level.
-- formal: the SymbiYosys proofs of dv/formal (arbiter, synchronous FIFO, credit counter) exist
-  and ``make formal`` runs them, but they are not yet part of CI.
-- mutants (30 one-line RTL faults): not run; they are drawn once the units exist.
+- coverage: the whole-encoder builds of the encoding tests carry covergroups but no line points
+  (FV_ENV_LINE=0 in dv/tests.list): line points slow their simulation about fourfold; the RTL's
+  line and branch figures come from the unit tests and the other top-level tests.
+- mutants: ``make mutants`` (doc/mutants.rst) runs the 30 drawn faults of dv/mutants/mutants.tsv:
+  29 killed, 1 waived (fv_dbf_mem, unreachable from fv_dbf; no eqy proof run); 2,344 s at -j 2
+  on a loaded machine, measured on the committed tree plus ``fv_sch_regs_copy_sensor``. It is
+  not in .ci/run: with the test suite and coverage it would pass CI's two-hour limit.
 - pnr (layout of the smallest configuration, gate-level reset check): not run; it needs the
   whole design.
-- synth of the multi-camera configuration covers the units at the top level only (above); the
+- synth of the whole multi-camera configuration with the pipeline did not complete (above); the
   sensor-node configuration is not synthesized.

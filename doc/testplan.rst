@@ -23,12 +23,13 @@ assertions (bound checkers in ``dv/assert``) are on in every run. Expected value
 reference model or from an independent implementation, never from the design.
 
 The five races the requirements name are covered by: a predictor pointing outside the belt or
-frame (``fv_venc_pan_*``), a group switch while old-segment reads are in flight
+frame (``fv_venc_enc_pan_*``), a group switch while old-segment reads are in flight
 (``fv_venc_group_switch_multicam``), preemption with a full bitstream ring
-(``fv_venc_preempt_ring_full_multicam``), a reference-read error on one channel while another runs
-(``fv_venc_read_error_multicam``) and emulation prevention straddling the ring wrap
-(``fv_venc_ring_wrap_ep_multicam``). Each of these tests also checks, with a cover point, that the
-race really happened in its run.
+(``fv_venc_preempt_ring_full_multicam``), a reference-read error on one channel while another
+runs (``fv_venc_read_error_multicam``) and emulation prevention straddling the ring wrap
+(``fv_venc_enc_ring_wrap_ep_multicam``). Each of these tests also checks that the race really
+happened in its run: the panning test that its plan holds centers clamped by the frame and by the
+belt, the ring test that some wrap falls inside a 00 00 03 sequence.
 
 The host-side driver test runs from the repository root with::
 
@@ -102,9 +103,9 @@ Verification components
 
 The AXI memory model, the APB agent and the bound protocol checkers test themselves
 (dv/tests/fv_agents_test.sv); the frame producer, the end-to-end scoreboard and the covergroups
-of dv/env test themselves against the reference model alone (dv/tests/tb_fv_env_*.sv). Each ``fv_agents_break_<fault>`` run injects one rule violation on
-purpose and passes only when the named checker rules report it (``+fv_expect_violation``): this
-shows that each checker can fail.
+of dv/env test themselves against the reference model alone (dv/tests/tb_fv_env_*.sv). Each
+``fv_agents_break_<fault>`` run injects one rule violation on purpose and passes only when the
+named checker rules report it (``+fv_expect_violation``): this shows that each checker can fail.
 
 .. list-table::
    :header-rows: 1
@@ -139,7 +140,8 @@ shows that each checker can fail.
    * - End-to-end scoreboard against a ring and reconstruction writer fed from the model: every
        ring byte in order across the wrap, WR_PTR on slice ends, status area, untiled
        reconstruction, ffmpeg decode equal to the reconstruction, both configurations
-     - wrap inside a start code, inside 00 00 03, at a slice end
+     - wrap inside a start code, inside 00 00 03, at a slice end; BYTE_COUNT of a frame larger
+       than the ring
      - ``fv_env_sb_self``, ``fv_env_sb_sensor``
      - cmd
      - registered
@@ -196,7 +198,8 @@ The hardest units have testbenches of their own; expected values come from the r
        to idle, reset under traffic, cycles per tile column with ideal memory
      - belt tops clamped above and below the frame; frames narrower than the lease; I frames
        between P and B; B after B; reads at lease and belt edges; abort mid-frame with reads
-       completed as zero data; sensor-node B reads partly outside the lease
+       completed as zero data; sensor-node B reads partly outside the lease (elements outside the
+       live columns L .. H read zero, inside them the reference, also outside the MB's own lease)
      - ``fv_rfc_multicam``, ``fv_rfc_sensor``, ``fv_rfc_sensor_srd_partial``
      - sv
      - registered
@@ -261,7 +264,8 @@ The hardest units have testbenches of their own; expected values come from the r
        per MB, L slots and md-to-tq ownership under tq back-pressure, B_8x8 MVP sequence
      - all 9 Intra4x4 modes and availability combinations, all 16 luma and 64 chroma
        fractions, cost ties, skip pass and fail, B_8x8 direct or searched per quadrant,
-       back-pressure on every port
+       back-pressure on every port; every belt block read inside the MB's lease columns and belt
+       rows; the longest header-to-header interval
      - ``fv_md_multicam``, ``fv_md_multicam_b8bi``, ``fv_md_sensor``
      - cmd
      - registered
@@ -279,7 +283,8 @@ The hardest units have testbenches of their own; expected values come from the r
        carrier mb_qp_delta, I_PCM alignment), SPS, PPS and slice header, slice table, slice done,
        slot release, abort
      - full ring on one channel while others pack; emulation prevention across the ring end;
-       aborted frame mid-slice; slot release order
+       aborted frame mid-slice; slot release order; each published slice advances the write
+       pointer by its length (checker property a_sdn_adv of fv_nal_chk)
      - ``fv_nal_multicam``, ``fv_nal_sensor``
      - cmd
      - registered
@@ -334,7 +339,8 @@ The hardest units have testbenches of their own; expected values come from the r
    * - CAVLC coder: residual_block_cavlc, macroblock_layer of every MB kind, nC contexts,
        carriers, I_PCM, skip runs, staging slots, row records, MB sizes
      - every coeff_token table; level prefix 14 and 15; total_zeros tables; every MB kind;
-       reset under traffic; cycles per MB against the stage budget
+       reset under traffic; cycles per MB against the stage budget; RUN_LAST only on a ROW_LAST
+       MB (checker property a_run_row_end of fv_ec_chk)
      - ``fv_vlc_res``, ``fv_vlc``
      - cmd
      - registered
@@ -369,54 +375,80 @@ its output must equal the reconstruction read back from memory.
      - ``fv_venc_reset_multicam``, ``fv_venc_reset_sensor``
      - sv
      - registered
-   * - Descriptor rings without the pipeline units: descriptor checks, NEED_IDR, fetch and
-       status-write errors, error capture, started frame, pre-checks, abort
+   * - Bound checkers at the top level: the concurrent assertions on handshakes, FIFOs, credits,
+       one-hot selects, buffer ownership and ordering of every unit (sched, mem, src, rc, refc,
+       ime, rfn, fme, md, nbr, mc, tq, dbf, vlc, nal) and of the common cells, bound by module
+       name to the unit instances inside fv_venc and fv_venc_pipe, in both configurations
+     - one checker instance per unit instance in each build; the units' neighbours are the real
+       units instead of the unit testbenches' models; a deliberate fault on the tq to vlc buffer
+       half, applied to a copy of the tree, is reported by the tq checker in
+       ``fv_venc_enc_ipp_multicam``
+     - every test of dv/tests/fv_venc_enc_test.f (``fv_venc_enc_*``) and of
+       dv/tests/fv_venc_top_test.f (``fv_venc_regs_*``, ``fv_venc_top_*``)
+     - cmd, sv
+     - registered
+   * - Descriptor rings at the top level: descriptor checks, NEED_IDR, fetch and status-write
+       errors, error capture, valid frames coded and completed, pre-checks, frame order, ring
+       stall, abort of a started frame
      - every invalid field class on every channel; SLVERR and DECERR fetch; SLVERR status write;
-       a started frame holds its slot; another channel's failing descriptors complete
+       valid frames end OK with SLICES, BYTE_COUNT, RING_END, NAL units and slice-table records
+       consistent with the ring; CH_CTRL.EN cleared with a frame in flight; a frame slice
+       waiting for an empty ring while another channel's descriptors and frame complete; a
+       later frame of another channel completes after an earlier one; CH_ABORT of a frame
+       waiting for ring space and of a frame being coded; every pipeline burst inside its
+       client's buffers
      - ``fv_venc_top_desc_multicam``, ``fv_venc_top_desc_sensor``
      - sv
      - registered
    * - IDR plus P frames of one channel
      - MB types, partitions, intra modes, QP
-     - ``fv_venc_ipp_multicam``, ``fv_venc_ipp_sensor``
-     - sv
-     - planned
+     - ``fv_venc_enc_ipp_multicam``, ``fv_venc_enc_ipp_sensor``
+     - cmd
+     - registered
    * - NV12 and I420 input with stride
      - both formats; stride larger than width
-     - ``fv_venc_src_nv12_multicam``, ``fv_venc_src_i420_multicam``
-     - sv
-     - planned
+     - ``fv_venc_enc_src_nv12_multicam``, ``fv_venc_enc_src_i420_multicam``
+     - cmd
+     - registered
    * - Size not a multiple of 16, cropping
      - frame_cropping_flag 1; edge padding right and bottom
-     - ``fv_venc_crop_sensor``, ``fv_venc_crop_multicam``
-     - sv
-     - planned
+     - ``fv_venc_enc_crop_sensor``, ``fv_venc_enc_crop_multicam``
+     - cmd
+     - registered
    * - One-row, one-group and whole-frame slices
      - slice heights; mb_qp_delta on the first MB of later rows; skip-run merge across rows
-     - ``fv_venc_slice_row_multicam``, ``fv_venc_slice_group_multicam``,
-       ``fv_venc_slice_frame_multicam``
-     - sv
-     - planned
+     - ``fv_venc_enc_slice_row_multicam``, ``fv_venc_enc_slice_group_multicam``,
+       ``fv_venc_enc_slice_frame_multicam``
+     - cmd
+     - registered
    * - Panning content; predictor outside the belt and outside the frame (race)
-     - clamped centers on each side; padded partitions
-     - ``fv_venc_pan_multicam``, ``fv_venc_pan_sensor``
-     - sv
-     - planned
+     - clamped centers on each side; padded partitions; every block read inside the live columns
+       and belt rows (fv_rfc_chk a_brd_*_in_belt)
+     - ``fv_venc_enc_pan_multicam``, ``fv_venc_enc_pan_sensor``
+     - cmd
+     - registered
    * - Random AXI latency, cross-ID reordering and backpressure
      - latency 0 to 400 cycles; ready low up to 50 cycles
-     - ``fv_venc_axi_random_multicam``, ``fv_venc_axi_random_sensor``
-     - sv
-     - planned
+     - ``fv_venc_enc_axi_random_multicam``, ``fv_venc_enc_axi_random_sensor``
+     - cmd
+     - registered
    * - Bitstream ring wrapping inside a NAL unit, emulation prevention straddling the wrap (race)
-     - wrap inside a start code, inside 00 00 03, at a slice end
-     - ``fv_venc_ring_wrap_ep_multicam``
-     - sv
-     - planned
+     - wrap inside a start code, inside 00 00 03, at a slice end; BYTE_COUNT of a frame larger
+       than the ring
+     - ``fv_venc_enc_ring_wrap_ep_multicam``
+     - cmd
+     - registered
    * - Deblocking idc 0, 1 and 2 with alpha and beta offsets
-     - each idc; offsets -6, 0, 6
-     - ``fv_venc_dbf_idc_multicam``
-     - sv
-     - planned
+     - each idc in I and P frames; offsets -6, 0, 6; idc 2 with slice boundaries inside the frame
+       (one-row and group slices)
+     - ``fv_venc_enc_dbf_idc_multicam``, ``fv_venc_enc_dbf_idc_sensor``
+     - cmd
+     - registered
+   * - Intra16x16 and chroma intra modes on flat content; QP from 4 to 46 (descriptor QP)
+     - cg_mb QP bands 0-9, 10-19, 30-39, 40-51; cg_i16 modes; cg_chroma modes
+     - ``fv_venc_enc_qp_multicam``
+     - cmd
+     - registered
    * - B frames with spatial direct mode
      - B_Skip, B_Direct_16x16, bi-prediction; colocated read after its write response
      - ``fv_venc_bframe_multicam``, ``fv_venc_bframe_sensor``
@@ -439,8 +471,8 @@ its output must equal the reconstruction read back from memory.
      - planned
    * - Reset under traffic
      - CTRL.SOFT_RST with a descriptor read, then a status write outstanding; the three resets
-       with a write and an APB crossing read outstanding; restart; a started frame aborted, then
-       soft reset
+       with a write and an APB crossing read outstanding; restart; valid frames coded after the
+       resets; a started frame aborted and drained, then soft reset, then frames coded again
      - ``fv_venc_top_rst_multicam``, ``fv_venc_top_rst_sensor``,
        ``fv_venc_top_rst_started_multicam``, ``fv_venc_top_rst_started_sensor``
      - sv
@@ -483,6 +515,13 @@ expected values come from sw/regs/fv_venc_regs.csv.
      - ``fv_venc_regs_multicam``, ``fv_venc_regs_sensor``
      - sv
      - registered
+   * - Core-domain register copies: every copied field, byte addresses and sizes, side effects
+       (abort, soft reset, size writes), write pulses, reset under traffic
+     - every copied register written 20 times or more; SOFT_RST written and held; every pulse
+       seen
+     - ``fv_sch_regs_copy_sensor``
+     - sv
+     - registered
    * - Interrupts: six causes per channel, W1C, enable, summary, irq level
      - each cause raised and cleared; cause raised during service stays pending
      - ``fv_venc_irq_multicam``
@@ -515,7 +554,9 @@ Throughput and latency (make perf, multi-camera, 1280x720)
 ==========================================================
 
 Measured in core cycles by the environment; each test fails when its target (the requirements'
-figure) is missed.
+figure) is missed. The requirements state these targets at multi-camera only: the sensor-node
+run codes the configuration's largest frame (352x288) and prints the same figures without a
+target.
 
 .. list-table::
    :header-rows: 1
@@ -527,15 +568,15 @@ figure) is missed.
      - Kind
      - Status
    * - I, P and B frames average at most 240 core cycles per MB
-     - per frame type and overall
-     - ``perf_cycles_per_mb``
-     - sv
-     - planned
+     - per frame type and overall (I and P frames; B frames not yet)
+     - ``fv_venc_enc_perf_multicam``; ``fv_venc_enc_perf_sensor`` (352x288, figures only)
+     - cmd
+     - registered
    * - Luma reference reads at most 1,100 bytes per MB on panning P frames
      - CH_REF_BYTES against the memory model's count
-     - ``perf_ref_bytes``
-     - sv
-     - planned
+     - ``fv_venc_enc_perf_multicam``; ``fv_venc_enc_perf_sensor`` (352x288, figures only)
+     - cmd
+     - registered
    * - Real-time frame start within the current one-row slice plus 1,500 cycles of its doorbell,
        four best-effort channels loaded, 100-cycle read latency
      - doorbell to first MB dispatch; first MB's coarse-search entry reported
@@ -544,10 +585,11 @@ figure) is missed.
      - planned
    * - Slice NAL unit in memory with its interrupt within 2,500 cycles of its last MB entering
        coarse search
-     - per slice, worst case
-     - ``perf_slice_done_latency``
-     - sv
-     - planned
+     - per slice, worst case (from the src-to-ime handshake of the slice's last MB to the irq edge
+       of its SLICE_DONE event record)
+     - ``fv_venc_enc_perf_multicam``; ``fv_venc_enc_perf_sensor`` (352x288, figures only)
+     - cmd
+     - registered
    * - Regulators hold each channel within 5% of its byte budget over 10,000 cycles
      - every window of 10,000 cycles, every channel
      - ``perf_regulator``
@@ -570,22 +612,23 @@ Run once every unit runs at the top level.
      - Status
    * - Coverage: 90% of RTL lines and branches, exclusions with reasons; covergroups on MB types,
        partitions, intra modes, clamped centers, QP, switch points
-     - make coverage
+     - make coverage: line and branch points of rtl/ per unit folder and in total; the bins of
+       dv/coverage/fv_venc_enc_cov.bins (section Coverage below)
      - ``coverage``
      - make
-     - planned
+     - exists (in CI)
    * - Formal: arbiters, FIFOs, credit counters proven by SymbiYosys, the same properties run as SVA
        in Verilator
-     - make formal (proofs of fv_fifo_sync, fv_arb_rr and fv_credit exist; the other arbiters,
-       FIFOs and counters follow with their units; not yet in CI)
+     - make formal (proofs of fv_fifo_sync, fv_arb_rr and fv_credit; the other arbiters, FIFOs
+       and counters are checked by their bound SVA only)
      - ``formal``
      - make
-     - exists (not yet in CI)
+     - exists (in CI)
    * - Mutants: 30 one-line faults, half in control logic, each caught by a named test
-     - make mutants
+     - make mutants (dv/mutants/mutants.tsv, doc/mutants.rst)
      - ``mutants``
      - make
-     - planned
+     - exists (not yet in CI)
    * - Layout of the smallest configuration: routed, no DRC, no negative slack at both corners;
        gate-level reset check in Icarus
      - make pnr
@@ -593,3 +636,47 @@ Run once every unit runs at the top level.
      - make
      - planned
 
+
+Coverage
+========
+
+``make coverage`` (dv/coverage/fv_cov_report.py) measures the tests of ``dv/tests.list`` as
+``make test`` ran them (``COVERAGE_LIST`` names another list; ``FV_BUILD_ROOT`` the tests'
+build folder, as for the runner). CI runs it after ``make test``.
+
+Instrumentation
+    Every Verilator build of the tests has ``--coverage-line``: the sv builds of dv/run_tests.py,
+    the DPI-C unit tests (dv/unit/tq/fv_ut_dpi_run.sh) and the environment and encoding tests
+    (dv/tests/fv_env_run.sh, which also keeps ``--coverage-user`` for the covergroups).
+    dv/coverage/fv_cov.vlt turns coverage off for dv/ and Verilator's standard library, so that
+    only the RTL carries line and branch points. Toggle coverage is not collected: the
+    requirements ask for lines and branches. Each run writes ``coverage.dat`` into its test
+    folder, outside the ``obj/`` folder that the runner deletes after a pass; the runner deletes
+    the file before a run and renames it ``coverage_failed.dat`` when the test fails, so only
+    passed runs count.
+Figures
+    verilator_coverage merges the data files. A line point is a statement block and a branch
+    point an arm of an if, case or conditional operator, as Verilator counts them; a point is
+    hit when any instance of its module hit it in any test. The report gives each RTL file,
+    each unit folder (rtl/<unit>) and the total, each against 90% of the line points and 90% of
+    the branch points, and lists every point not hit (``_coverage/uncovered.txt`` beside the
+    tests' folders). Code that no tested parameter set elaborates carries no point and is not
+    counted; an RTL file with procedural code and no point at all is reported as not elaborated
+    and is a miss.
+Exclusions
+    dv/coverage/exclusions lists the points that cannot be reached by design, each with its
+    reason: constant functions called only in localparam expressions, and behaviour that the
+    block's contract forbids and a bound checker asserts never happens. An entry names the
+    file, the point kind and the text of the source line (or a whole function); an entry that
+    matches no point fails the target.
+Cover points
+    The bins of dv/coverage/fv_venc_enc_cov.bins (MB kinds, QP ranges, partitions per slice
+    type, Intra4x4, Intra16x16 and chroma modes, clamped centers per side and cause, slice type
+    and height, ring wrap kinds, switch points) must be hit by the top-level encoding tests
+    (``fv_venc_enc_*``) together. The model-driven bins of dv/tests/fv_env_cov.bins stay the
+    check of ``fv_env_sb_cover``.
+Verdict
+    The target fails on a missing data file of a test that builds RTL (known failures of
+    dv/tests.known_fail excepted), a tool failure or an unparsed line, and on each figure below
+    90%, file not elaborated or bin not hit that dv/coverage/known_misses does not list with its
+    reason; every key of that file must also stand in doc/known-issues.rst.

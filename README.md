@@ -7,6 +7,12 @@ port, for ASAP7 at 500 MHz core clock. The specification is in `doc/` (reStructu
 at `doc/index.rst`); what is not built yet, and every test or check that fails or has not run,
 is listed in `doc/known-issues.rst`.
 
+Every unit of the first release is connected at the top level in both configurations, and the
+block encodes IDR and P frames end to end: the top-level encoding tests compare every byte of
+the bitstream ring, every status area and every reconstructed frame with the reference model,
+and ffmpeg's decode of each stream with the reconstruction. B frames, preemption and the
+CBR / VBR regulators are built in the units but not yet exercised at the top level.
+
 ## Block diagram
 
 ```
@@ -38,21 +44,15 @@ is listed in `doc/known-issues.rst`.
 
 ## What is built
 
-The block is being built unit by unit; this list says what exists and runs today.
-
 | Part | State |
 |---|---|
-| Specification (`doc/`) | architecture, interfaces, memory formats, belt geometry, algorithms, register map, integration, test plan |
-| Common cells (`rtl/common`) | FIFOs, synchronizers, arbiter, skid buffer, credit counter, RAM and clock-gate wrappers with ASAP7 mapping; unit tests and bound checkers |
-| Top level (`rtl/top`) | `fv_venc` with its final ports and the two configuration wrappers; the register file, the command processor and the memory port are connected: registers, interrupts, descriptor fetch and checks work |
-| Units with unit tests against the reference model | tq (transform, quantization, reconstruction), the CAVLC residual coder of ec |
-| Units built, not yet at the top level | tq, ec (CAVLC coder, NAL building blocks), src (source fetch), rc (rate control); see `doc/known-issues.rst` |
+| Specification (`doc/`) | architecture, interfaces, memory formats, belt geometry, algorithms, register map, integration, test plan, a microarchitecture page per unit |
+| Common cells (`rtl/common`) | FIFOs, synchronizers, arbiter, skid buffer, credit counter, RAM and clock-gate wrappers with the ASAP7 macro mapping; unit tests, bound checkers, SymbiYosys proofs of the FIFO, arbiter and credit counter |
+| Top level (`rtl/top`) | `fv_venc` with the register file and interrupt, command processor, memory port, source fetch and rate control; `fv_venc_pipe` with the MB pipeline: reference cache, coarse search, refinement and fractional search, mode decision, neighbor context, motion compensation, transform and reconstruction, deblocking, CAVLC coder and NAL packer; the two configuration wrappers |
+| Unit testbenches | every unit against the reference model or the specification (`dv/unit`) |
 | Reference model (`dv/model`) | whole-encoder C++ model (I, P, B), standalone encoder checked by ffmpeg decoding, DPI-C layer |
-| Verification environment (`dv/agents`, `dv/env`) | AXI4 slave memory model, APB4 agent, protocol checkers, frame producer, moving textures, scoreboard, covergroups, each with self-tests that show they fail on a wrong input |
+| Verification environment (`dv/agents`, `dv/env`, `dv/tests`) | AXI4 slave memory model, APB4 agent, protocol checkers, frame producer, moving textures, scoreboard, covergroups, each with self-tests that show they fail on a wrong input; top-level register, descriptor, reset and encoding tests |
 | Software (`sw/`) | register header and a small driver, generated from `sw/regs/fv_venc_regs.csv` |
-
-Until the MB pipeline is complete at the top level the block does not encode; the units not
-yet at the top level are listed in `doc/known-issues.rst`.
 
 ## Configurations
 
@@ -65,22 +65,36 @@ yet at the top level are listed in `doc/known-issues.rst`.
 
 The test command is
 
-    make lint test elab
+    make lint test elab coverage formal
 
 (`make lint`: Verilator `-Wall`, slang and the Verible format check on both configurations;
-`make test`: the tests of `dv/tests.list`; `make elab`: the Yosys elaboration check of both
-configurations). `.ci/run` installs the packages the tests use (ffmpeg, python3-docutils) and
-runs the same command. `make synth` runs ASAP7 synthesis and slow-corner timing through the
-OpenROAD flow scripts (`FLOW_HOME`); `make formal` runs the SymbiYosys proofs of `dv/formal`.
+`make test`: the tests of `dv/tests.list`, failures listed in `dv/tests.known_fail` reported but
+not counted; `make elab`: the Yosys elaboration check of both configurations; `make coverage`:
+line and branch coverage of `rtl/` against 90% and the cover points of
+`dv/coverage/fv_venc_enc_cov.bins`, from the data `make test` leaves; `make formal`: the
+SymbiYosys proofs of `dv/formal`). `.ci/run` installs the packages the checks use (ffmpeg,
+python3-docutils, perl, python3-click) and runs the same command. `make mutants` runs the 30
+deliberate one-line faults of `dv/mutants` (doc/mutants.rst), each in a copy of the tree against
+its killing test; `make perf` runs the 1280x720 measurements of `dv/tests_perf.list`;
+`make synth` runs ASAP7 synthesis and slow-corner timing through the OpenROAD flow scripts
+(`FLOW_HOME`), for the top level or, with `SYNTH_TOP`, `SYNTH_F` and `SYNTH_SDC`, one unit.
 
 ## Measured results
 
-Each figure names the target that measured it.
+Each figure names the target that measured it; the requirements' targets and every miss are in
+`doc/known-issues.rst`.
 
-| Figure | Value | Target that measured it |
+| Figure | Value | Measured by |
 |---|---|---|
-| tq MB datapath, cycles per MB (stage budget 200) | 109.0 | `make test` (`fv_tq_mb`) |
-| tq MB datapath alone, worst slack at the slow corner, 2 ns clock | +61.9 ps | `make synth SYNTH_TOP=fv_tq_mb SYNTH_F=rtl/tq/tq.f SYNTH_SDC=syn/fv_unit.sdc` |
+| Core cycles per MB, 1280x720 IDR + P, multi-camera (target 240) | 216.7 (I 186.9, P 246.6) | `make perf` (`fv_venc_enc_perf_multicam`) |
+| Luma reference bytes per MB, panning P frame, 1280x720 (target 1,100) | 978.5 | `make perf` (`fv_venc_enc_perf_multicam`) |
+| Slice-done latency from the last MB's coarse-search entry (target 2,500) | worst 21,096 (I), 2,603 (P): missed | `make perf` (`fv_venc_enc_perf_multicam`) |
+| Memory port, R and W beats per AXI cycle without backpressure | 1.0000 and 1.0000 | `make test` (`fv_mem_128`) |
+| Coarse search, cycles per MB, P / B (budget 200) | 111 / 178 (multi-camera), 36 / 62 (sensor-node) | `make test` (`fv_ime_multicam`, `fv_ime_sensor`) |
+| Transform and reconstruction, cycles per MB (budget 200) | 109.0 | `make test` (`fv_tq_mb`) |
+| Deblocking, cycles per MB (budget 200) | 126.7 | `make test` (`fv_dbf`) |
+| Mutants killed | 29 of 30, 1 waived | `make mutants` |
+| Timing of the whole multi-camera configuration | not measured: the run did not complete (`doc/known-issues.rst`) | `make synth` |
 
-The throughput, latency and bandwidth targets of the requirements need the whole pipeline and
-are not measured yet (`doc/known-issues.rst`).
+The timing of each unit synthesized on its own is listed in `doc/known-issues.rst`, each with its
+`make synth SYNTH_TOP=...` command.
