@@ -232,6 +232,9 @@ Checks not yet run
 - coverage: the whole-encoder builds of the encoding tests carry covergroups but no line points
   (FV_ENV_LINE=0 in dv/tests.list): line points slow their simulation about fourfold; the RTL's
   line and branch figures come from the unit tests and the other top-level tests.
+- CI time: ``.ci/run`` (make lint test elab coverage formal) took about 62 minutes with two jobs
+  on a shared machine, over the half-hour aim of the requirements; the whole-encoder builds
+  (about ten minutes each at -O0) and the top-level sv tests with line points dominate.
 - mutants: ``make mutants`` (doc/mutants.rst) runs the 30 drawn faults of dv/mutants/mutants.tsv:
   29 killed, 1 waived (fv_dbf_mem, unreachable from fv_dbf; no eqy proof run); 2,344 s at -j 2
   on a loaded machine, measured on the committed tree plus ``fv_sch_regs_copy_sensor``. It is
