@@ -907,8 +907,8 @@ Rules:
 * Regulators: mem gates the requests of channel CH with its token bucket (rate and depth in
   bytes, doc/registers.rst); AxQOS comes from the channel's class register.
 * Errors: an SLVERR or DECERR response is passed to the client (``r_resp`` on every beat of
-  the burst, ``b_resp``) and reported once per burst on ``mem_sch_err``. For TAGV = 1 sch
-  aborts that frame. For DESC (TAGV = 0) a failing descriptor read completes that descriptor
+  the burst, ``b_resp``) and reported on ``mem_sch_err``: once per frame (its first error,
+  doc/mem.rst, error routing) for TAGV = 1, where sch aborts that frame. For DESC (TAGV = 0) a failing descriptor read completes that descriptor
   with FV_ST_BUS_ERR, and a failing status write is only captured in CH_ERR_* (doc/sched.rst).
 * Aborted frames: requests with TAGV = 1 and ``sch_abort[TAG]`` set that mem has not issued
   complete locally with FV_MRSP_DROP (reads: zero data, full beat count).
@@ -1025,12 +1025,22 @@ Abort, status and frame done
      - see above
      - nal -> sch
      - the run's last slice is published (or discarded, ABT = 1)
-   * - ``mem_sch_err_lost``
+   * - ``mem_sch_err_merged``
      - 8
      - mem -> sch
-     - saturating count of bus-error reports not made because the same client's previous
-       report was still pending (doc/mem.rst); such an error reaches its client in the
-       response code only, and sch does not abort its frame for it (doc/known-issues.rst)
+     - saturating count of bus-error events merged into an earlier report (a later error of a
+       frame that has reported one, or an untagged error of a channel whose report is
+       pending, doc/mem.rst); each such error reaches its client in the response code and its
+       frame is aborted by the earlier report
+   * - ``sch_ftab_vld``
+     - FV_TAG_N
+     - sch -> mem
+     - level, bit t: the frame-parameter table entry of tag t is valid; mem releases the
+       error state of a tag while it is 0 (doc/mem.rst, error routing)
+   * - ``sch_reg_soft_rst``
+     - 1
+     - sch -> mem
+     - level: CTRL.SOFT_RST pending; mem's ``sch_drain`` (doc/mem.rst, soft-reset drain)
    * - ``mem_idle``
      - 1
      - mem -> sch

@@ -33,7 +33,7 @@ Block diagram
    client B  <-- order queue <-- B router <--------------------------AF------------- B
                                                                     |
    fv_mem_regul (token bucket per channel) -> gates both arbiters   |
-   fv_mem_err (pending report per client) -> mem_sch_err            |
+   fv_mem_err (error state per tag and channel) -> mem_sch_err      |
 
    skid, reg: fv_skid    AF: fv_fifo_async (Gray pointers)    rr: fv_arb_rr
 
@@ -67,7 +67,8 @@ Modules (one per file):
    * - fv_mem_regul, fv_mem_bucket
      - token bucket per channel
    * - fv_mem_err
-     - one pending error report per client, round-robin onto ``mem_sch_err``, lost count
+     - error state per frame tag (first error's record, held until the tag is free) and per
+       channel for untagged requests, round-robin onto ``mem_sch_err``, merged-event count
    * - fv_mem_axi
      - AXI domain: AR, AW, W registers onto AXI4, R and B into their FIFOs, response recoding
 
@@ -96,6 +97,16 @@ Ports beyond the client interfaces
      - FV_TAG_N
      - in
      - frame of tag t aborted (doc/interfaces.rst)
+   * - ``sch_tag_vld``
+     - FV_TAG_N
+     - in
+     - frame-parameter table entry t valid (``sch_ftab_vld``, doc/interfaces.rst): the tag
+       belongs to a frame; the error state of tag t is released while it is 0 (error routing)
+   * - ``sch_drain``
+     - 1
+     - in
+     - CTRL.SOFT_RST pending (``sch_reg_soft_rst``, doc/sched_regs.rst): no new AXI request,
+       write bursts in their data phase finish with WSTRB all zero (soft-reset drain)
    * - ``sch_reg_qos``, ``sch_reg_rate``, ``sch_reg_depth``, ``sch_reg_depth_wr``
      - NUM_CH x (4, 16, 24, 1)
      - in
@@ -105,11 +116,12 @@ Ports beyond the client interfaces
      - 1, 1, FV_MERR_W
      - out
      - bus-error reports (doc/interfaces.rst)
-   * - ``mem_sch_err_lost``
+   * - ``mem_sch_err_merged``
      - 8
      - out
-     - saturating count of error reports not made because the client's report was still
-       pending (no register maps it yet)
+     - saturating count of error events merged into an error state already set (a later error
+       of a frame that has one, an untagged error of a channel whose report is pending); no
+       register maps it
    * - ``mem_idle``
      - 1
      - out
@@ -297,18 +309,56 @@ Error routing
   event with the burst's start address, channel, tag and TAGV.
 * Write: an SLVERR or DECERR response is passed to the client on ``b_resp`` and raises the
   client's write error event.
-* fv_mem_err holds one pending report per client (a read event wins over a write event in the
-  same cycle); an event that finds the client's report pending is counted in
-  ``mem_sch_err_lost`` instead. Pending reports leave round-robin through a registered stream
-  with FV_MERR fields CLI, CH, TAG, TAGV, WR, RESP, ADDR. For TAGV = 1 sch aborts the frame and
-  sets ``sch_abort[TAG]``; for the DESC client (TAGV = 0) a failing descriptor read completes
-  that descriptor with FV_ST_BUS_ERR and a failing status write is only captured in CH_ERR_*
-  (doc/sched.rst).
+* fv_mem_err keeps the error state per frame tag, for the events with TAGV = 1: a bit ERR[t]
+  and the record of the tag's first error event (client, channel, direction, response,
+  address). An event of tag t sets ERR[t] and is recorded when ERR[t] is 0; it is merged (only
+  counted in ``mem_sch_err_merged``) when ERR[t] is already 1, since the report of the first
+  error aborts the whole frame. Events of several clients in one cycle are taken in client
+  order: for each tag the lowest client number's event is recorded (a client's read event
+  before its write event) and the others of that tag are merged. The report of tag t is
+  pending from the edge that sets ERR[t] until ``mem_sch_err`` takes it; ERR[t] stays 1
+  afterwards, so a frame makes exactly one report, whatever the number of its errors and
+  clients. ERR[t] is cleared at the first edge where the report has been taken and
+  ``sch_tag_vld[t]`` is 0 (the frame's tag is free: the frame has retired, so none of its
+  requests is left in the port); an event in that cycle sets it again and is recorded.
+* Untagged events (TAGV = 0: the DESC client's descriptor reads and status writes) have an
+  error state per channel: a report pending bit and the record of the event that set it. An
+  untagged event of a channel whose untagged report is pending is merged; once that report
+  has been taken, the next untagged event of the channel makes a new report. One untagged
+  event of each channel is taken per cycle in client order, the others of that cycle merged.
+* Pending reports (FV_TAG_N tag reports and NUM_CH channel reports) leave round-robin through
+  a registered stream with FV_MERR fields CLI, CH, TAG, TAGV, WR, RESP, ADDR. No event is lost:
+  every error belongs to a report made or pending, and each frame with an error is aborted.
+  For TAGV = 1 sch aborts the frame and sets ``sch_abort`` for its tags; for the DESC client
+  (TAGV = 0) a failing descriptor read completes that descriptor with FV_ST_BUS_ERR and a
+  failing status write is only captured in CH_ERR_* (doc/sched.rst).
 * Drain: from the cycle ``sch_abort[TAG]`` is seen, the oldest request of a client that belongs
   to that tag is completed locally instead of issued: reads as zero beats with FV_MRSP_DROP,
   writes by consuming their LEN + 1 beats and answering FV_MRSP_DROP after the last one, both in
   request order with the client's AXI bursts. Requests already issued complete normally. No
   queue is flushed; requests of other tags and channels are not affected.
+
+Soft-reset drain
+----------------
+
+While ``sch_drain`` is 1 (CTRL.SOFT_RST pending, doc/registers.rst, soft reset) the port
+issues no new AXI request and completes every AXI transaction already issued:
+
+* every request at the head of a client's skid buffer, of any tag and with TAGV 0 or 1,
+  completes locally as an aborted frame's request does (reads: LEN + 1 zero beats with
+  FV_MRSP_DROP; writes: the LEN + 1 beats consumed, FV_MRSP_DROP after the last), in request
+  order with the client's earlier bursts; no arbitration, slot or regulator is involved;
+* a write burst granted before the drain (its AW issued or in the AW register) keeps its data
+  phase: the client's remaining beats are taken as usual and every beat that enters the W
+  register while ``sch_drain`` is 1 carries WSTRB all zero, so the burst completes on AXI with
+  its full beat count and WLAST and writes no byte; beats already in the W register or the W
+  crossing FIFO at the drain's first edge leave as they are;
+* read bursts already issued complete: their beats are taken from R as always and delivered to
+  the clients; write responses of issued bursts are taken from B and delivered.
+
+Requests granted at the edge where ``sch_drain`` rises are issued. ``mem_idle`` rises once
+every issued burst has its last R beat or its B response and no request is queued; the
+soft-reset sequencer of sch then resets the core and AXI domains (doc/sched_regs.rst).
 
 Latency
 -------

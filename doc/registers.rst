@@ -88,7 +88,12 @@ An access completes with ``PSLVERR`` high, changes nothing and (for a read) retu
    ``CH_BS_RD_PTR``: registers whose write starts an action) with ``PSTRB`` other than 1111;
 6. it sets ``CH_CTRL.EN`` while the channel setup is invalid: ``CH_DESC_SIZE`` below 2,
    ``CH_STG_SLOT_CNT`` below 4 or above 16, ``CH_STG_SLOT_SIZE`` or ``CH_BS_SIZE`` zero;
-7. it accesses a shadow or core register other than ``CTRL`` while ``CTRL.SOFT_RST`` reads 1.
+7. it accesses a shadow or core register other than ``CTRL`` while ``CTRL.SOFT_RST`` reads 1;
+8. it writes ``CH_CTRL`` with ``EN`` = 1 while ``CH_CTRL.EN`` reads 0 and ``CH_STATUS.BUSY`` reads
+   1: setting EN resets the channel's context (below), which the frame still in flight (after
+   ``CH_CTRL.EN`` was cleared or ``CH_ABORT`` written) uses until its status is written back.
+   Software sets EN again once BUSY reads 0. A ``CH_CTRL`` write with EN = 1 while EN reads 1
+   changes nothing and completes without error.
 
 Byte strobes
 ------------
@@ -105,6 +110,10 @@ When values take effect
 
 - Setup registers (lock): while the channel is disabled and idle; they are read when
   ``CH_CTRL.EN`` is set.
+- ``CH_CTRL.EN``: setting it (0 to 1) resets the channel's context: ``CH_STATUS.NEED_IDR`` to 1,
+  frame_num to 0, the staging slot counters and ``CH_DL_MISS``. The write is refused while
+  ``CH_STATUS.BUSY`` is 1 (``PSLVERR`` rule 8), so it never changes a frame in flight.
+  Clearing it stops further descriptor fetches; a frame in flight finishes.
 - ``CH_STREAM.LEVEL_IDC`` and ``CHROMA_QP_OFS``: sampled at the dispatch of every frame that
   writes SPS and PPS (every IDR frame and every frame whose descriptor asks for them), so the
   stream never carries a PPS that disagrees with its slices. ``SLICE_H``: sampled at every
@@ -178,6 +187,11 @@ Doorbell sequence:
 
 Hardware advances ``CH_DESC_TAIL`` past a descriptor when its frame has ended (any status) and
 its status has been written back; ``CH_STATUS.LAST_STATUS`` and ``LAST_DESC`` report it too.
+``CH_STATUS.BUSY`` rises when a frame starts and falls in the same core cycle as
+``CH_DESC_TAIL`` advances past the frame's descriptor, never before; it is also 1 while the
+status of a descriptor that completes without starting a frame (a failing descriptor) is
+written back. So a read of ``CH_STATUS`` with BUSY = 0 followed by a read of
+``CH_DESC_TAIL`` returns a TAIL past every frame that BUSY reported before.
 While the channel is disabled and idle, software may rewrite the entries from TAIL to HEAD - 1
 and may write HEAD back to TAIL to drop them.
 
@@ -227,9 +241,14 @@ software will read.
 Soft reset
 ==========
 
-``CTRL.SOFT_RST`` stops dispatch, lets every AXI transaction outstanding complete (the write
-data of frames in flight is dropped, not corrupted: bursts already started finish with all
-strobes low), then resets the core and AXI domains. The APB register file keeps its values,
+``CTRL.SOFT_RST`` stops frame starts and MB dispatch, marks every frame in flight ABORTED and
+drains the AXI interface: from the write on, the memory port issues no new AXI request (every
+request of any unit then completes inside the block without memory access, status writes of
+descriptors included); a write burst whose address was already issued completes on AXI with
+its full beat count and WSTRB all zero on every beat not yet passed to the AXI clock domain
+(the write data of frames in flight is dropped, not corrupted); read bursts already issued
+complete. Once the command processor and
+the memory port are idle, the block resets the core and AXI domains. The APB register file keeps its values,
 except that ``CTRL.EN`` and every ``CH_CTRL.EN`` are cleared and the core-domain registers return
 to their reset values (pointers, status, counters, timer). The bit reads 1 until the reset is
 complete. After it every channel has NEED_IDR set.
@@ -253,11 +272,16 @@ bucket's debt is paid back before the next. ``CH_REG_RATE`` = 0 disables the reg
 Error capture
 =============
 
-On the first ``SLVERR`` or ``DECERR`` of a channel while ``CH_ERR_INFO.VALID`` is 0, the core
+The memory port reports the first ``SLVERR`` or ``DECERR`` of each frame (every later error of
+the frame, from any client, belongs to the same report and aborts nothing more) and every
+error of the descriptor client (a descriptor read or status write; an error of a channel whose
+previous descriptor-client report is still being passed on joins that report). On a report of
+a channel while ``CH_ERR_INFO.VALID`` is 0, the core
 records the burst's start address (``CH_ERR_ADDR_LO``/``HI``), its client (AXI ID: the client
 numbers ``FV_CLI_*`` of ``rtl/include/fv_defs.vh``, listed in doc/interfaces.rst), its response
-and direction, and sets ``VALID``. Further errors are not
+and direction, and sets ``VALID``. Further reports are not
 recorded until software writes 1 to ``VALID``. The frame owning the burst ends with status
-BUS_ERROR (``FRAME_ERR``).
+BUS_ERROR (``FRAME_ERR``); every frame with a bus error is aborted, whatever the number of
+errors and clients at the same time, and no other frame is.
 
 .. include:: registers_table.rst

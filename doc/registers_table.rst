@@ -656,9 +656,9 @@ Register fields
      - SOFT_RST
      - W1S
      - 0
-     - Write 1: stop dispatch; wait for every AXI transaction to complete (writes of frames in
-       flight are dropped); then reset the core and AXI domains. Reads 1 until done. Clears EN and
-       every CH_CTRL.EN
+     - Write 1: stop dispatch and abort the frames in flight; issue no new AXI request and complete
+       the issued ones (write bursts in their data phase finish with WSTRB all zero); then reset the
+       core and AXI domains. Reads 1 until done. Clears EN and every CH_CTRL.EN
 
 .. rubric:: GSTATUS (0x024, global)
 
@@ -749,9 +749,9 @@ Register fields
      - EN
      - RW
      - 0
-     - 1: fetch and run descriptors from TAIL up to HEAD. Setting it with an invalid setup (see
-       integration) gives PSLVERR. Cleared by hardware on abort and soft reset; clearing it lets the
-       frame in flight finish
+     - 1: fetch and run descriptors from TAIL up to HEAD. Setting it (0 to 1) resets the channel
+       context; setting it with an invalid setup or while CH_STATUS.BUSY is 1 gives PSLVERR. Cleared
+       by hardware on abort and soft reset; clearing it lets the frame in flight finish
 
 .. rubric:: CH_STATUS (0x004, channel)
 
@@ -768,7 +768,9 @@ Register fields
      - BUSY
      - RO
      - 0
-     - A frame of the channel is started and not finished (preempted frames included)
+     - A frame of the channel is started and CH_DESC_TAIL has not yet advanced past it (preempted
+       frames included), or a descriptor's status is being written back; falls with the TAIL
+       advance, never before
    * - 1
      - NEED_IDR
      - RO

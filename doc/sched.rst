@@ -40,7 +40,8 @@ pulse in the cycle the write is applied (the new value is visible from the same 
    * - ``sch_reg_soft_rst``
      - 1
      - CTRL.SOFT_RST reads 1: no new frame start and no new MB dispatch; the register file
-       waits for ``sch_stat_idle`` (and the memory port's idle) before it resets the domains
+       waits for ``sch_stat_idle`` (and the memory port's idle) before it resets the domains;
+       at the top level it is also the memory port's ``sch_drain`` (doc/mem.rst)
    * - ``sch_reg_tdiv``, ``sch_reg_tdiv_wr``
      - 16, 1
      - TIMER_PRESCALE.DIV; the pulse restarts the prescaler count
@@ -408,9 +409,10 @@ Per tag: allocated at run start, with the run's channel; it retires in the cycle
 sequencer's run end and the three done reports (``dbf_sch_done``, ``nbr_sch_done``,
 ``nal_sch_sdn`` with RLAST = 1) have all arrived, one tag per cycle; the table entry is freed.
 
-Per channel, a frame record: started (CH_STATUS.BUSY, which stays 1 until the completion
-record has been handed to the status write-back; CH_DESC_TAIL moves when that write's response
-returns), runs in flight, dispatch ended, first
+Per channel, a frame record: started (CH_STATUS.BUSY is the OR of the started record, the
+completion record in its two registered stages and the channel's status write queued or in
+flight in fv_sch_dma; the last falls at the edge where the status write's response advances
+CH_DESC_TAIL, so BUSY never reads 0 before TAIL has moved past the frame), runs in flight, dispatch ended, first
 error cause, bus error details, T_START (the tick of the frame start, replaced by the tick of
 the frame's first MB accepted on the src stream), deadline, RING_END (CH_BS_WR_PTR at the
 frame start, then the WPTR of each published slice), SLICES and BYTES (from the published
@@ -448,7 +450,10 @@ cause ABORTED. ABORT_DONE is raised when the channel has no frame started, no co
 and no status write queued, and the start engine is not working on it; the register file then
 clears CH_ABORT.ABORT. The fetched descriptor of the disabled channel is dropped (above).
 
-Error capture (CH_ERR_ADDR_*, CH_ERR_INFO): every ``mem_sch_err`` report of a channel whose
+The memory port makes one report per frame with a bus error, the first error's (doc/mem.rst,
+error routing), so every frame with an error gets the cause BUS_ERROR unless it had a cause
+already, and none other. Error capture (CH_ERR_ADDR_*, CH_ERR_INFO): every ``mem_sch_err``
+report of a channel whose
 VALID is 0 is recorded (address, client, response, direction) and sets VALID, whatever its
 TAGV; a CH_ERR_INFO write with VALID = 1 clears it. The capture registers reset to 0. A bus
 error report on the DESC client (TAGV = 0) is captured only: a failing descriptor read already
@@ -521,10 +526,11 @@ then runs as this page states, end to end:
   write; CTRL.SOFT_RST then finds the command processor idle and completes.
 
 CH_CTRL.EN cleared while a frame is in flight lets that frame finish (BUSY stays 1 until its
-status is written) and stops further fetches of the channel. Its rising edge resets the
-channel's context, the staging slot counters included (register copies, above); software sets
-it again only after BUSY has fallen: the register file does not refuse the write while BUSY is
-1, and the reset would then drop the count of the slots the frame in flight still holds.
+status is written and CH_DESC_TAIL has advanced) and stops further fetches of the channel. Its
+rising edge resets the channel's context, the staging slot counters included (register
+copies, above); the register file refuses a write that sets EN while BUSY is 1 with PSLVERR
+(doc/registers.rst, rule 8), so the reset never drops the count of the slots a frame in flight
+still holds.
 
 The top-level tests ``fv_venc_top_desc_*`` and ``fv_venc_top_rst_*`` (``dv/tests.list``) check
 these sequences through the pins; the encoding tests ``fv_venc_enc_*`` check the byte streams.

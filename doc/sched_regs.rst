@@ -126,9 +126,12 @@ zero):
    the setup is invalid (CH_DESC_SIZE below 2, CH_STG_SLOT_CNT outside 4..16,
    CH_STG_SLOT_SIZE or CH_BS_SIZE zero); a lock register while CH_CTRL.EN is 1.
 
-CH_CLASS.CLASS is one bit, so both its values are legal. The lock rule against
-CH_STATUS.BUSY is checked in the core domain, where BUSY lives, in the service cycle of the
-write: it is the only PSLVERR decided by the core.
+CH_CLASS.CLASS is one bit, so both its values are legal. The two rules that read
+CH_STATUS.BUSY are checked in the core domain, where BUSY lives, in the service cycle of the
+write: the lock rule (a lock register while BUSY is 1) and the enable rule (CH_CTRL with EN = 1
+while the core copy of CH_CTRL.EN is 0 and BUSY is 1, doc/registers.rst, PSLVERR rule 8). They
+are the only PSLVERR decided by the core. BUSY cannot rise between the check and the write's
+application, since a frame starts only while CH_CTRL.EN is 1.
 
 Byte strobes: the merged value keeps the current value in disabled lanes for RW bits; W1C,
 W1S and WO bits of disabled lanes are 0; RO and reserved bits are 0. The merged value is the
@@ -144,7 +147,8 @@ from IDLE or REQ, and leaves WAIT only with the response.
 
 ``fv_sch_regs_core`` serves a request in four states: IDLE (``req_ready`` high; the request is
 taken into its record), CHK (lock rule of the addressed channel: lock register and
-CH_STATUS.BUSY or CH_CTRL.EN; one-hot select of the channel and of the core register for a
+CH_STATUS.BUSY or CH_CTRL.EN; enable rule: CH_CTRL with EN = 1, CH_CTRL.EN 0 and
+CH_STATUS.BUSY 1; a write refused by either is not applied; one-hot select of the channel and of the core register for a
 read), EXEC (the write is applied to ``fv_sch_regs_copy``; the read data is an AND-OR of the
 selected ``sch_stat_*`` fields, registered with the error flag), RSP (the response is offered
 until the response synchronizer takes it). Each stage holds one 8-input AND-OR or a 6-bit
@@ -210,7 +214,9 @@ Soft reset
 
 A CTRL write with SOFT_RST = 1 starts the sequencer of ``fv_sch_regs_core`` (states IDLE,
 DRAIN, HOLD, WAKE): ``sch_reg_soft_rst`` rises (the command processor stops starting frames
-and dispatching MBs); DRAIN waits until ``sch_stat_idle`` and ``mem_idle`` have been high for
+and dispatching MBs and marks its frames in flight ABORTED; the memory port, whose
+``sch_drain`` it drives, issues no new AXI request and finishes write bursts in their data
+phase with WSTRB all zero, doc/mem.rst, soft-reset drain); DRAIN waits until ``sch_stat_idle`` and ``mem_idle`` have been high for
 SRST_IDLE = 4 cycles in a row; HOLD drives ``sch_srst_req`` (a flop of its own) high for
 SRST_HOLD = 8 core cycles; WAKE waits SRST_WAKE = 16 core cycles for the reset synchronizers
 to release their domains; then a soft-reset-done record goes through the event crossing, and
