@@ -44,6 +44,8 @@ module fv_mem_core #(
   input wire rst_n,  // core reset, active low, asynchronous
   // Abort and channel registers (sch)
   input wire [TAG_N-1:0] sch_abort,
+  input wire [TAG_N-1:0] sch_tag_vld,  // frame-parameter table entry in use
+  input wire sch_drain,  // soft-reset drain
   input wire [NUM_CH*QOS_W-1:0] sch_reg_qos,
   input wire [NUM_CH*RATE_W-1:0] sch_reg_rate,
   input wire [NUM_CH*DEPTH_W-1:0] sch_reg_depth,
@@ -88,7 +90,7 @@ module fv_mem_core #(
   output wire err_wr,
   output wire [RSP_W-1:0] err_resp,
   output wire [ADDR_W-1:0] err_addr,
-  output wire [LOST_W-1:0] err_lost,
+  output wire [LOST_W-1:0] err_merged,
   // Status
   output reg idle,  // nothing queued or outstanding
   // Crossing FIFOs, core sides
@@ -216,6 +218,7 @@ module fv_mem_core #(
           .cli_ar_tag  (ar_tag[k*TAG_W+:TAG_W]),
           .cli_ar_tagv (ar_tagv[k]),
           .sch_abort   (sch_abort),
+          .drain       (sch_drain),
           .reg_ok      (reg_ok),
           .arb_req     (rd_req[k]),
           .arb_addr    (rd_req_addr[k*ADDR_W+:ADDR_W]),
@@ -283,6 +286,7 @@ module fv_mem_core #(
           .cli_aw_tag  (aw_tag[k*TAG_W+:TAG_W]),
           .cli_aw_tagv (aw_tagv[k]),
           .sch_abort   (sch_abort),
+          .drain       (sch_drain),
           .hd_valid    (wh_valid[k]),
           .hd_drop     (wh_drop[k]),
           .hd_addr     (wh_addr[k*ADDR_W+:ADDR_W]),
@@ -402,6 +406,7 @@ module fv_mem_core #(
     .hd_tag      (wh_tag),
     .hd_tagv     (wh_tagv),
     .oq_ready    (wh_oq_ready),
+    .drain       (sch_drain),
     .take        (wr_take),
     .push        (wr_push),
     .push_drop   (push_drop),
@@ -460,13 +465,16 @@ module fv_mem_core #(
     .NCLI  (NCLI),
     .CLI_W (CLI_W),
     .ADDR_W(ADDR_W),
+    .NUM_CH(NUM_CH),
     .CH_W  (CH_W),
+    .TAG_N (TAG_N),
     .TAG_W (TAG_W),
     .RSP_W (RSP_W),
     .LOST_W(LOST_W)
   ) u_err (
     .clk        (clk),
     .rst_n      (rst_n),
+    .tag_vld    (sch_tag_vld),
     .r_err_valid(r_err_valid),
     .r_err_resp (r_err_resp),
     .r_err_addr (r_err_addr),
@@ -488,7 +496,7 @@ module fv_mem_core #(
     .err_wr     (err_wr),
     .err_resp   (err_resp),
     .err_addr   (err_addr),
-    .err_lost   (err_lost)
+    .err_merged (err_merged)
   );
 
   // Idle: every client queue is empty, no write burst is in its data phase and every read and

@@ -52,8 +52,10 @@ module fv_mem_port #(
   // AXI clock domain
   axi_clk,
   axi_rst_n,
-  // Abort (sch)
+  // Abort, tags in use and soft-reset drain (sch)
   sch_abort,
+  sch_tag_vld,
+  sch_drain,
   // Channel registers (sch register outputs, core domain)
   sch_reg_qos,
   sch_reg_rate,
@@ -63,7 +65,7 @@ module fv_mem_port #(
   mem_sch_err_valid,
   mem_sch_err_ready,
   mem_sch_err_data,
-  mem_sch_err_lost,
+  mem_sch_err_merged,
   // Status
   mem_idle,
   // Client desc (ID 0, R,W): sch: descriptor reads, status writes
@@ -344,8 +346,10 @@ module fv_mem_port #(
   // AXI clock domain
   input wire axi_clk;  // axi_aclk
   input wire axi_rst_n;  // AXI reset (synchronized)
-  // Abort (sch)
+  // Abort, tags in use and soft-reset drain (sch)
   input wire [FV_TAG_N-1:0] sch_abort;  // frame of tag t aborted
+  input wire [FV_TAG_N-1:0] sch_tag_vld;  // frame-parameter table entry t valid
+  input wire sch_drain;  // CTRL.SOFT_RST pending: no new AXI request, WSTRB zero
   // Channel registers (sch register outputs, core domain)
   input wire [NUM_CH*4-1:0] sch_reg_qos;  // CH_QOS.AXQOS per channel
   input wire [NUM_CH*16-1:0] sch_reg_rate;  // CH_REG_RATE.RATE per channel
@@ -355,7 +359,7 @@ module fv_mem_port #(
   output wire mem_sch_err_valid;  // report offered
   input wire mem_sch_err_ready;  // sch takes it
   output wire [FV_MERR_W-1:0] mem_sch_err_data;  // report record (FV_MERR)
-  output wire [7:0] mem_sch_err_lost;  // reports not made (saturating)
+  output wire [7:0] mem_sch_err_merged;  // errors merged into an earlier report (saturating)
   // Status
   output wire mem_idle;  // nothing queued or outstanding (registered)
   // Client desc (ID 0, R,W): sch: descriptor reads, status writes
@@ -801,6 +805,8 @@ module fv_mem_port #(
     .clk             (clk),
     .rst_n           (rst_n),
     .sch_abort       (sch_abort),
+    .sch_tag_vld     (sch_tag_vld),
+    .sch_drain       (sch_drain),
     .sch_reg_qos     (sch_reg_qos),
     .sch_reg_rate    (sch_reg_rate),
     .sch_reg_depth   (sch_reg_depth),
@@ -839,7 +845,7 @@ module fv_mem_port #(
     .err_wr          (err_wr),
     .err_resp        (err_resp),
     .err_addr        (err_addr),
-    .err_lost        (mem_sch_err_lost),
+    .err_merged      (mem_sch_err_merged),
     .idle            (mem_idle),
     .arq_valid       (arq_valid),
     .arq_ready       (arq_ready),

@@ -1,6 +1,6 @@
 // fv_mem_rd_cli: read side of one memory-port client (request queue, return buffer, order).
 // Function: the client's read requests wait in a skid buffer. A request of an aborted frame
-//   (TAGV and sch_abort[TAG]) completes locally; any other request asks the read arbiter once
+//   (TAGV and sch_abort[TAG]), and every request while drain is 1, completes locally; any other request asks the read arbiter once
 //   the return buffer has room for the whole burst, the order queue has room and the channel's
 //   regulator allows it. The order queue keeps the client's bursts in request order (local or
 //   AXI, and the length of local ones); the info queue keeps address, channel and tag of each
@@ -36,6 +36,7 @@ module fv_mem_rd_cli #(
   input  wire              cli_ar_tagv,   // request belongs to the frame of TAG
   // Abort and regulator state
   input  wire [ TAG_N-1:0] sch_abort,     // frame of tag t aborted
+  input  wire              drain,         // soft-reset drain: every request completes locally
   input  wire [NUM_CH-1:0] reg_ok,        // channel may issue (token bucket)
   // Read arbiter
   output wire              arb_req,       // request eligible for issue
@@ -113,7 +114,7 @@ module fv_mem_rd_cli #(
   );
 
   assign {hd_tagv, hd_tag, hd_ch, hd_len, hd_addr} = hd_data;
-  assign hd_drop = hd_tagv && sch_abort[hd_tag];
+  assign hd_drop = (hd_tagv && sch_abort[hd_tag]) || drain;
   assign hd_beats = {1'b0, hd_len} + 1'b1;
   assign hd_room = ({{(FREE_W - BEAT_W) {1'b0}}, hd_beats} <= rb_free);
   assign arb_req = hd_valid && !hd_drop && oq_in_ready && hd_room && reg_ok[hd_ch];

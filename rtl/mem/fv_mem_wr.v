@@ -7,7 +7,9 @@
 //   (MAX_WR_OUT - RSV_REC - RSV_BS), so RECW, STGW and BSW always find a slot once their own
 //   bursts complete. The granted client then owns the data path for exactly LEN + 1 beats:
 //   its beats go to the W register (AXI) or are consumed (local); WLAST comes from the beat
-//   count. At the last beat the burst is pushed into the client's order queue.
+//   count. At the last beat the burst is pushed into the client's order queue. While drain is
+//   1 (soft reset) every beat enters the W register with WSTRB all zero, so a burst in its data
+//   phase completes on AXI and writes nothing (the clients' requests then complete locally).
 // Latency: grant to aw_valid one cycle; beat to w_valid one cycle; chg_* one cycle after grant.
 // Throughput: one beat per cycle; one idle cycle between bursts (the grant cycle).
 // Handshakes: take/push per client; cli_w valid/ready (ready from registers only); aw_* and
@@ -41,6 +43,7 @@ module fv_mem_wr #(
   input  wire [             NCLI*TAG_W-1:0] hd_tag,
   input  wire [                   NCLI-1:0] hd_tagv,
   input  wire [                   NCLI-1:0] oq_ready,      // client's order queue has room
+  input  wire                               drain,         // soft-reset drain: WSTRB zero
   output wire [                   NCLI-1:0] take,          // request granted at this edge
   // Order-queue push at the burst's last beat (shared entry, one-hot push)
   output wire [                   NCLI-1:0] push,
@@ -284,7 +287,7 @@ module fv_mem_wr #(
     .rst_n    (rst_n),
     .in_valid (beat && !push_drop),
     .in_ready (w_in_ready),
-    .in_data  ({beat_last, sel_w_strb, sel_w_data}),
+    .in_data  ({beat_last, sel_w_strb & {STRB_W{!drain}}, sel_w_data}),
     .out_valid(w_valid),
     .out_ready(w_ready),
     .out_data (w_data)

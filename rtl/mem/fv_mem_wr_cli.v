@@ -1,7 +1,8 @@
 // fv_mem_wr_cli: write side of one memory-port client (request queue, response order).
 // Function: the client's write requests wait in a skid buffer and are offered to the write
 //   arbiter (fv_mem_wr) with a drop flag: a request of an aborted frame (TAGV and
-//   sch_abort[TAG]) has its data consumed without AXI traffic. When the burst's last beat has
+//   sch_abort[TAG]), and every request while drain is 1, has its data consumed without AXI
+//   traffic. When the burst's last beat has
 //   been taken, fv_mem_wr pushes the burst into this client's order queue (local or AXI, the
 //   write-slot pool used, address, channel, tag). Write responses are produced in that order:
 //   a local burst at the head answers FV_MRSP_DROP at once; an AXI burst at the head answers
@@ -33,6 +34,7 @@ module fv_mem_wr_cli #(
   input  wire              cli_aw_tagv,   // request belongs to the frame of TAG
   // Abort state
   input  wire [ TAG_N-1:0] sch_abort,     // frame of tag t aborted
+  input  wire              drain,         // soft-reset drain: every request completes locally
   // Write arbiter
   output wire              hd_valid,      // oldest request present
   output wire              hd_drop,       // it belongs to an aborted frame
@@ -100,7 +102,7 @@ module fv_mem_wr_cli #(
   );
 
   assign {hd_tagv, hd_tag, hd_ch, hd_len, hd_addr} = hd_data;
-  assign hd_drop                                   = hd_tagv && sch_abort[hd_tag];
+  assign hd_drop                                   = (hd_tagv && sch_abort[hd_tag]) || drain;
 
   // The order queue is pushed at the burst's last data beat, before any AXI response of the
   // burst can exist (the interconnect answers after the last beat), so responses always find

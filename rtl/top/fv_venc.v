@@ -391,7 +391,7 @@ module fv_venc #(
   wire                            mem_sch_err_ready;
   wire [           FV_MERR_W-1:0] mem_sch_err_data;
   wire [            FV_TAG_N-1:0] sch_abort;
-  wire [                     7:0] mem_sch_err_lost;
+  wire [                     7:0] mem_sch_err_merged;
 
   // Frame-parameter table, MB commands, group-start events and row QP requests
   wire [   FV_TAG_N*FV_FTB_W-1:0] sch_ftab;
@@ -819,6 +819,8 @@ module fv_venc #(
     .axi_clk            (axi_aclk),
     .axi_rst_n          (top_axi_rst_n),
     .sch_abort          (sch_abort),
+    .sch_tag_vld        (sch_ftab_vld),
+    .sch_drain          (sch_reg_soft_rst),
     .sch_reg_qos        (sch_reg_qos),
     .sch_reg_rate       (sch_reg_rate),
     .sch_reg_depth      (sch_reg_depth),
@@ -826,7 +828,7 @@ module fv_venc #(
     .mem_sch_err_valid  (mem_sch_err_valid),
     .mem_sch_err_ready  (mem_sch_err_ready),
     .mem_sch_err_data   (mem_sch_err_data),
-    .mem_sch_err_lost   (mem_sch_err_lost),
+    .mem_sch_err_merged (mem_sch_err_merged),
     .mem_idle           (mem_idle),
     .desc_mem_ar_valid  (desc_mem_ar_valid),
     .desc_mem_ar_ready  (desc_mem_ar_ready),
@@ -1275,8 +1277,8 @@ module fv_venc #(
     .mem_bsw_b_resp     (mem_bsw_b_resp)
   );
 
-  // Not read: doc/interfaces.rst names sch as the reader of mem_sch_err_lost, but the command
-  // processor has no input for it.
-  wire top_unused = &{1'b0, mem_sch_err_lost};
+  // Not read: the count of bus errors merged into an earlier report of their frame or channel
+  // (doc/mem.rst, error routing) is a diagnostic that no register maps.
+  wire top_unused = &{1'b0, mem_sch_err_merged};
 
 endmodule

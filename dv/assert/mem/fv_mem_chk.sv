@@ -64,6 +64,11 @@ module fv_mem_chk #(
   input logic [         NCLI-1:0] wr_ret_valid,
   input logic [         NCLI-1:0] wr_ret_own,
   input logic [         NCLI-1:0] rd_gnt,
+  // Soft-reset drain and the W register input (doc/mem.rst, soft-reset drain)
+  input logic                     sch_drain,
+  input logic                     w_reg_in_valid,
+  input logic                     w_reg_in_ready,
+  input logic [     DATA_W/8-1:0] w_reg_in_strb,
   // AXI4 master
   input logic [         ID_W-1:0] m_axi_awid,
   input logic [       ADDR_W-1:0] m_axi_awaddr,
@@ -215,6 +220,11 @@ module fv_mem_chk #(
   end
 
   // Grants and the write data phase
+  // Drain: no read or AXI write granted, every beat entering the W register without strobes
+  a_drain_no_issue :
+  assert property (sch_drain |-> rd_gnt == '0 && (wr_gnt == '0 || wr_sel_drop));
+  a_drain_wstrb :
+  assert property (sch_drain && w_reg_in_valid && w_reg_in_ready |-> w_reg_in_strb == '0);
   a_rd_gnt_onehot :
   assert property ($onehot0(rd_gnt));
   a_wr_gnt_onehot :

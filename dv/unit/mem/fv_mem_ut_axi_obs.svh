@@ -16,7 +16,8 @@
 // the read beats requested per ID (the return-buffer bound of fv_mem_ut_env), and with
 // check_rready set it requires RREADY high whenever RVALID is (doc/interfaces.rst: R data is
 // always accepted; set at the clock ratios of the specification's figures). While meas_on is
-// set it counts the AXI cycles and the R and W beats transferred (throughput measurement).
+// set it counts the AXI cycles and the R and W beats transferred (throughput measurement). It
+// counts the W beats with and without a WSTRB bit set (soft-reset drain).
 class fv_mem_ut_axi_obs;
 
   virtual fv_axi_if #(
@@ -39,6 +40,8 @@ class fv_mem_ut_axi_obs;
   int unsigned max_wr_bs;
   int unsigned n_ar;
   int unsigned n_aw;
+  int unsigned n_w_strb;  // W beats with some WSTRB bit set
+  int unsigned n_w_zero;  // W beats with WSTRB all zero
   int unsigned rd_beats_issued[FV_NUM_CLI];  // beats of the reads on AR per ID since reset
   bit check_rready;
   int unsigned n_r_wait;  // cycles with RVALID high and RREADY low
@@ -93,6 +96,8 @@ class fv_mem_ut_axi_obs;
     max_wr_bs    = 0;
     n_ar         = 0;
     n_aw         = 0;
+    n_w_strb     = 0;
+    n_w_zero     = 0;
   endfunction
 
   function bit is_bs(int unsigned id);
@@ -173,6 +178,10 @@ class fv_mem_ut_axi_obs;
       if (vif.wvalid === 1'b1) meas_w_offer++;
       if (vif.rvalid === 1'b1 && vif.rready === 1'b1) meas_r++;
       if (vif.wvalid === 1'b1 && vif.wready === 1'b1) meas_w++;
+    end
+    if (vif.wvalid === 1'b1 && vif.wready === 1'b1) begin
+      if (vif.wstrb != '0) n_w_strb++;
+      else n_w_zero++;
     end
     // Completions first: a slot freed at this edge is not yet reusable by the core side.
     if (vif.bvalid === 1'b1 && vif.bready === 1'b1) begin

@@ -40,6 +40,9 @@ class fv_mem_ut_ctx;
   int unsigned untagged_pct;  // desc port: share of TAGV = 0 requests
   int unsigned untagged_ch[$];  // channels of the untagged requests
   int err_tag;  // tag whose window has error pages, -1 for none
+  int err_tag2;  // a second tag with error pages, -1 for none
+  int err_port;  // with err_all: the one port whose requests meet error pages, -1 for all
+  bit err_port_wr;  // direction of err_port
   bit err_all;  // every window has error pages
   int err_untagged_ch;  // channel whose untagged window has error pages, -1 for none
   int unsigned err_page_pct;  // share of the error-window requests that go to error pages
@@ -54,6 +57,9 @@ class fv_mem_ut_ctx;
   bit [23:0] depth[CFG_NUM_CH];
   bit depth_wr_req[CFG_NUM_CH];
   bit abort[FV_TAG_N];
+  bit tag_vld[FV_TAG_N];  // sch_tag_vld: the tag belongs to a frame (0 while it is released)
+  bit drain;  // sch_drain (soft-reset drain)
+  longint unsigned drain_cycle;  // first core cycle mem sees sch_drain, 0 outside the drain
   longint unsigned abort_cycle[FV_TAG_N];
   bit auto_abort;  // set sch_abort[tag] on a tagged error report
 
@@ -89,8 +95,11 @@ class fv_mem_ut_ctx;
     brk_at       = 0;
     log_bytes    = 1'b0;
     auto_abort   = 1'b0;
+    drain        = 1'b0;
+    drain_cycle  = 0;
     for (int t = 0; t < FV_TAG_N; t++) begin
       frame_ch[t] = t % CFG_NUM_CH;
+      tag_vld[t]  = 1'b1;
       abort[t]    = 1'b0;
     end
     for (int c = 0; c < CFG_NUM_CH; c++) begin
@@ -133,6 +142,9 @@ class fv_mem_ut_ctx;
     gen_stop_cycle  = 0;
     untagged_pct    = 40;
     err_tag         = -1;
+    err_tag2        = -1;
+    err_port        = -1;
+    err_port_wr     = 1'b0;
     err_all         = 1'b0;
     err_untagged_ch = -1;
     err_page_pct    = 0;

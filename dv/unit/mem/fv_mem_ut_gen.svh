@@ -3,8 +3,8 @@
 // the request's window that the page locks allow, a burst length in the phase's range (short,
 // medium and maximum bursts alike) and a beat-aligned start that keeps the burst inside its
 // 4 KB page: a quarter of the bursts end exactly at the page boundary and some start at it.
-// In a phase with error pages, a share of the error tag's (and the error channel's untagged)
-// requests go to them. Write payloads are random, with random strobes on a fifth of the
+// In a phase with error pages, a share of the error tags' (and the error channel's untagged)
+// requests go to them; with every window erroring, optionally only one port's requests. Write payloads are random, with random strobes on a fifth of the
 // bursts. Returns null when the quota is spent or no page is free this cycle.
 class fv_mem_ut_gen;
 
@@ -70,8 +70,12 @@ class fv_mem_ut_gen;
       r.tagv = 1'b1;
       r.ch = ctx.frame_ch[k];
       win = k;
-      err_win = (int'(k) == ctx.err_tag) || ctx.err_all;
+      err_win = (int'(k) == ctx.err_tag) || (int'(k) == ctx.err_tag2) || ctx.err_all;
     end
+    // With err_all restricted to one port, only that port's requests meet error pages.
+    if (ctx.err_all && ctx.err_port >= 0 &&
+        !(int'(port) == ctx.err_port && is_write == ctx.err_port_wr))
+      err_win = 1'b0;
     // Page
     found = 1'b0;
     for (int tries = 0; tries < 6 && !found; tries++) begin

@@ -106,6 +106,7 @@ class fv_mem_ut_rd_drv;
       pend.t_first_valid = 0;
       pend.abort_at_accept = pend.tagv &&
         (sch_vif.sch_abort[pend.tag] || (ctx.is_brk("drop") && ctx.abort[pend.tag]));
+      pend.drain_at_accept = (sch_vif.sch_drain === 1'b1);
       acc_q.push_back(pend);
       n_accepted++;
       pend = null;

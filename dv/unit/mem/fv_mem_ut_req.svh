@@ -22,6 +22,7 @@ class fv_mem_ut_req;
   bit [1:0] bresp;
   int unsigned w_sent;  // write beats transferred
   bit abort_at_accept;
+  bit drain_at_accept;  // sch_drain was set at the handshake: mem must complete it locally
   bit others_blocked;  // reserved-credit case: another write port was waiting
   longint unsigned t_present;
   longint unsigned t_accept;
@@ -32,6 +33,7 @@ class fv_mem_ut_req;
   function new();
     w_sent          = 0;
     abort_at_accept = 1'b0;
+    drain_at_accept = 1'b0;
     others_blocked  = 1'b0;
   endfunction
 

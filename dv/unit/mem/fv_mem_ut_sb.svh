@@ -2,10 +2,13 @@
 // request against the interface's rules (doc/interfaces.rst, memory-port client interface;
 // abort, status and frame done) and the testbench's reference image:
 // - A request completed locally (FV_MRSP_DROP) must have TAGV = 1 and its frame aborted before
-//   its completion; a read so completed has every beat DROP with zero data. It must never have
+//   its completion, or have completed during the soft-reset drain (any TAGV); a read so completed has every beat DROP with zero data. It must never have
 //   reached AXI: every burst the AXI monitor saw is matched to exactly one request that
 //   completed with an AXI response, and none may be left over when the port is idle.
-// - A request accepted while sch_abort[TAG] was already set must complete with DROP.
+// - A request accepted while sch_abort[TAG] or sch_drain was already set must complete with
+//   DROP. During the drain a write burst issued before it may end on AXI with a run of beats
+//   whose WSTRB is all zero (doc/mem.rst, soft-reset drain): the beats before it must match,
+//   and only they are applied to the image.
 // - Any other request matches an AXI burst of its client's ID with its address and length
 //   (writes: the same data and strobes). A write's response is the AXI response (OKAY,
 //   SLVERR, DECERR). A read beat's response is the AXI response of that beat up to the
@@ -13,9 +16,11 @@
 //   routing). The AXI responses must be the memory model's for that address (error windows;
 //   in a beat-error window at least one error beat). Read data of OKAY beats equals the
 //   reference image; an OKAY write is applied to the image. A read or write error adds one
-//   expected report to mem_sch_err (client, channel, tag, TAGV, direction, first error code,
-//   start address), reconciled when the port is idle: every report expected, and the expected
-//   ones not received equal to the lost-report count's increase.
+//   error burst to the model of doc/mem.rst, error routing (client, channel, tag, TAGV,
+//   direction, first error code, start address), reconciled when the port is idle: every
+//   report is one of the error bursts; every tag with tagged error bursts since its release
+//   has exactly one report and every channel with untagged error bursts at least one; the
+//   bursts not reported equal the merged-event count's increase.
 // Findings go to ctx.flag under the checker names rdata, wdata, axi_match, err_resp, drop and
 // err_report; the deliberate breaks of those checkers (ctx.brk) are applied here: a wrong
 // expected read byte (rdata) or write byte (wdata) on the ctx.brk_at-th checked beat or write,
@@ -31,6 +36,10 @@ class fv_mem_ut_sb;
   monitor_t mon;
   slave_t slave;  // set by the environment: the beat-error windows
   string exp_reports[$];
+  int unsigned exp_tag[$];  // fields of each error burst, parallel to exp_reports
+  bit exp_tagv[$];
+  int unsigned exp_ch[$];
+  int unsigned n_wr_drained;  // writes that ended on AXI with WSTRB zero beats (drain)
   // Statistics (per phase: cleared by clear_stats)
   int unsigned n_rd;
   int unsigned n_wr;
@@ -76,6 +85,7 @@ class fv_mem_ut_sb;
     n_drop_lat          = 0;
     drop_lat_min        = 0;
     drop_lat_max        = 0;
+    n_wr_drained        = 0;
   endfunction
 
   static function bit [1:0] map_resp(bit [1:0] axi_resp);
@@ -107,6 +117,7 @@ class fv_mem_ut_sb;
 
   // Common rules of a local completion.
   function void check_drop(fv_mem_ut_req r);
+    if (ctx.drain_cycle != 0 && r.t_done >= ctx.drain_cycle) return;  // soft-reset drain
     if (!r.tagv) ctx.flag("drop", {r.to_string(), ": completed with DROP although TAGV = 0"});
     else if (!ctx.tag_aborted_before(r.tag, r.t_done))
       ctx.flag("drop", $sformatf(
@@ -117,6 +128,10 @@ class fv_mem_ut_sb;
     longint unsigned addr = r.addr;
     if (ctx.is_brk("err_report")) addr += longint'(UtBeatB);
     exp_reports.push_back(fv_mem_ut_sch::key(r.cli, r.ch, r.tag, r.tagv, r.is_write, resp, addr));
+    exp_tag.push_back(r.tagv ? r.tag : 0);
+    exp_cli.push_back(r.cli);
+    exp_tagv.push_back(r.tagv);
+    exp_ch.push_back(r.ch);
   endfunction
 
   // Requests of frames other than the error tag's, accepted after that frame was aborted
@@ -162,6 +177,8 @@ class fv_mem_ut_sb;
       end
       return;
     end
+    if (r.drain_at_accept)
+      ctx.flag("drain", {r.to_string(), ": accepted during the drain but not completed with DROP"});
     if (r.abort_at_accept)
       ctx.flag(
         "drop", $sformatf(
@@ -265,6 +282,8 @@ class fv_mem_ut_sb;
       check_drop(r);
       return;
     end
+    if (r.drain_at_accept)
+      ctx.flag("drain", {r.to_string(), ": accepted during the drain but not completed with DROP"});
     if (r.abort_at_accept)
       ctx.flag(
         "drop", $sformatf(
@@ -282,9 +301,28 @@ class fv_mem_ut_sb;
         "[wdata] %s: %0d bytes on AXI W, %0d sent", r.to_string(), t.data.size(), r.wdata.size()));
     else begin
       // Deliberate break: one strobed byte of the ctx.brk_at-th compared write expected wrong
-      int corrupt_i = -1;
+      int          corrupt_i = -1;
+      int unsigned nb = r.wdata.size() / UtBeatB;
+      int unsigned k_zero = nb;  // first beat of a WSTRB-zero run that ends the burst
+      bit          drained = 1'b0;
+      if (ctx.drain_cycle != 0 && r.t_done >= ctx.drain_cycle) begin
+        for (int b = int'(nb) - 1; b >= 0; b--) begin
+          bit z = 1'b1;
+          for (int unsigned j = 0; j < UtBeatB; j++) if (t.strb[b*UtBeatB+j]) z = 1'b0;
+          if (!z) break;
+          k_zero = b;
+        end
+        for (int unsigned i = k_zero * UtBeatB; i < r.wdata.size(); i++)
+        if (r.wstrb[i]) drained = 1'b1;
+        if (!drained) k_zero = nb;
+      end
       if (ctx.is_brk("wdata") && writes_compared_total == ctx.brk_at)
         foreach (r.wstrb[i]) if (r.wstrb[i] && corrupt_i < 0) corrupt_i = i;
+      if (drained) begin
+        // The drained beats carry no byte: only the beats before them reach memory.
+        n_wr_drained++;
+        for (int unsigned i = k_zero * UtBeatB; i < r.wdata.size(); i++) r.wstrb[i] = 1'b0;
+      end
       for (int unsigned i = 0; i < r.wdata.size(); i++) begin
         bit [7:0] e = r.wdata[i];
         if (int'(i) == corrupt_i) e ^= 8'h80;
@@ -318,8 +356,20 @@ class fv_mem_ut_sb;
     end
   endfunction
 
+  bit tag_err_seen[FV_TAG_N];  // the last reconciliation's tags with tagged error bursts
+  bit [FV_NUM_CLI-1:0] tag_err_cli[FV_TAG_N];  // and the clients of those bursts
+  int unsigned exp_cli[$];  // client of each error burst, parallel to exp_reports
+
+  function void clear_expected();
+    exp_reports.delete();
+    exp_tag.delete();
+    exp_tagv.delete();
+    exp_ch.delete();
+    exp_cli.delete();
+  endfunction
+
   // With the port idle: no AXI burst left unmatched, and the reports reconciled.
-  function void check_idle(fv_mem_ut_sch sch, int unsigned lost_delta, string phase);
+  function void check_idle(fv_mem_ut_sch sch, int unsigned merged_delta, string phase);
     foreach (mon.rd_done[i]) begin
       ctx.flag("axi_match", $sformatf(
                "%s: AXI %s matches no request completed with AXI", phase, mon.rd_done[i].to_string()
@@ -332,30 +382,80 @@ class fv_mem_ut_sb;
     end
     mon.rd_done.delete();
     mon.wr_done.delete();
-    foreach (sch.reports[i]) begin
-      int k = -1;
-      foreach (exp_reports[j]) begin
-        if (exp_reports[j] == sch.reports[i]) begin
-          k = j;
-          break;
-        end
+    // Error routing model (doc/mem.rst): reports are error bursts; per tag lifetime exactly
+    // one report for a tag with tagged error bursts; per channel at least one report for
+    // untagged error bursts; the rest are merged.
+    begin
+      int unsigned n_tag_err[  FV_TAG_N];
+      int unsigned n_tag_rep[  FV_TAG_N];
+      int unsigned n_ch_err [CFG_NUM_CH];
+      int unsigned n_ch_rep [CFG_NUM_CH];
+      foreach (n_tag_err[t]) begin
+        n_tag_err[t] = 0;
+        n_tag_rep[t] = 0;
       end
-      if (k < 0)
-        ctx.flag("err_report", $sformatf("%s: unexpected error report: %s", phase, sch.reports[i]));
-      else exp_reports.delete(k);
+      foreach (n_ch_err[c]) begin
+        n_ch_err[c] = 0;
+        n_ch_rep[c] = 0;
+      end
+      foreach (tag_err_cli[t]) tag_err_cli[t] = '0;
+      foreach (exp_reports[j]) begin
+        if (exp_tagv[j]) begin
+          n_tag_err[exp_tag[j]]++;
+          tag_err_cli[exp_tag[j]][exp_cli[j]] = 1'b1;
+        end else n_ch_err[exp_ch[j]]++;
+      end
+      foreach (sch.reports[i]) begin
+        int k = -1;
+        foreach (exp_reports[j]) begin
+          if (exp_reports[j] == sch.reports[i]) begin
+            k = j;
+            break;
+          end
+        end
+        if (k < 0)
+          ctx.flag("err_report", $sformatf("%s: report of no error burst: %s", phase, sch.reports[i]
+                   ));
+        else begin
+          exp_reports.delete(k);
+          exp_tag.delete(k);
+          exp_tagv.delete(k);
+          exp_ch.delete(k);
+          exp_cli.delete(k);
+        end
+        if (sch.report_tagv[i]) n_tag_rep[sch.report_tag[i]]++;
+        else if (sch.report_ch[i] < CFG_NUM_CH) n_ch_rep[sch.report_ch[i]]++;
+      end
+      foreach (n_tag_err[t]) begin
+        if ((n_tag_err[t] != 0 && n_tag_rep[t] != 1) || (n_tag_err[t] == 0 && n_tag_rep[t] != 0))
+          ctx.flag("err_report", $sformatf(
+                   "%s: tag %0d: %0d tagged error bursts, %0d reports (expected %0d)",
+                   phase,
+                   t,
+                   n_tag_err[t],
+                   n_tag_rep[t],
+                   (n_tag_err[t] != 0) ? 1 : 0
+                   ));
+      end
+      foreach (n_ch_err[c]) begin
+        if (n_ch_err[c] != 0 && n_ch_rep[c] == 0)
+          ctx.flag("err_report", $sformatf(
+                   "%s: channel %0d: %0d untagged error bursts and no report", phase, c, n_ch_err[c]
+                   ));
+      end
+      foreach (n_tag_err[t]) tag_err_seen[t] = (n_tag_err[t] != 0);
     end
-    if (exp_reports.size() != lost_delta) begin
+    if (exp_reports.size() != merged_delta) begin
       ctx.flag("err_report", $sformatf(
-               "%s: %0d error bursts not reported, lost-report count rose by %0d",
+               "%s: %0d error bursts not reported, merged-event count rose by %0d",
                phase,
                exp_reports.size(),
-               lost_delta
+               merged_delta
                ));
-      foreach (exp_reports[i]) if (i < 4) $display("  missing report: %s", exp_reports[i]);
+      foreach (exp_reports[i]) if (i < 4) $display("  not reported: %s", exp_reports[i]);
     end
-    exp_reports.delete();
-    sch.reports.delete();
-    sch.report_cycle.delete();
+    clear_expected();
+    sch.clear_reports();
   endfunction
 
 endclass

@@ -1,6 +1,7 @@
 // fv_mem_ut_sch: the scheduler side of the memory port. It drives the channel register copies
-// (sch_reg_qos, sch_reg_rate, sch_reg_depth and a one-cycle sch_reg_depth_wr pulse on request)
-// and sch_abort from ctx, takes the error reports with a random ready, checks the report
+// (sch_reg_qos, sch_reg_rate, sch_reg_depth and a one-cycle sch_reg_depth_wr pulse on request),
+// sch_abort, sch_tag_vld (every tag in use, except while the test releases the tags between
+// tag lifetimes) and sch_drain from ctx, takes the error reports with a random ready, checks the report
 // stream's rules (valid held until ready with its record stable, no X) and keeps every report
 // with its decoded fields. With ctx.auto_abort it aborts a tagged report's frame as sch does
 // (doc/interfaces.rst, abort, status and frame done): sch_abort[TAG] rises 1 to 6 cycles after
@@ -13,6 +14,9 @@ class fv_mem_ut_sch;
   virtual fv_mem_ut_sch_if vif;
   fv_mem_ut_ctx ctx;
   string reports[$];  // decoded, in arrival order
+  int unsigned report_tag[$];  // fields of each report, parallel to reports
+  bit report_tagv[$];
+  int unsigned report_ch[$];
   longint unsigned report_cycle[$];
   int unsigned n_tagged;
   int unsigned n_untagged;
@@ -70,6 +74,9 @@ class fv_mem_ut_sch;
                       addr
                       ));
     report_cycle.push_back(ctx.core_cycle);
+    report_tag.push_back(tag);
+    report_tagv.push_back(tagv);
+    report_ch.push_back(int'(d[FV_MERR_CH_LSB+:FV_MERR_CH_W]));
     if (d[FV_MERR_WR_LSB]) n_rep_wr[d[FV_MERR_CLI_LSB+:FV_MERR_CLI_W]]++;
     else n_rep_rd[d[FV_MERR_CLI_LSB+:FV_MERR_CLI_W]]++;
     if (tagv) begin
@@ -85,6 +92,7 @@ class fv_mem_ut_sch;
     bit [CFG_NUM_CH*24-1:0] d;
     bit [   CFG_NUM_CH-1:0] w;
     bit [     FV_TAG_N-1:0] a;
+    bit [     FV_TAG_N-1:0] v;
     for (int c = 0; c < CFG_NUM_CH; c++) begin
       q[c*4+:4]           = ctx.qos[c];
       r[c*16+:16]         = ctx.rate[c];
@@ -93,11 +101,14 @@ class fv_mem_ut_sch;
       ctx.depth_wr_req[c] = 1'b0;
     end
     for (int t = 0; t < FV_TAG_N; t++) a[t] = ctx.abort[t] && !ctx.is_brk("drop");
+    for (int t = 0; t < FV_TAG_N; t++) v[t] = ctx.tag_vld[t];
     vif.sch_reg_qos      <= q;
     vif.sch_reg_rate     <= r;
     vif.sch_reg_depth    <= d;
     vif.sch_reg_depth_wr <= w;
     vif.sch_abort        <= a;
+    vif.sch_tag_vld      <= v;
+    vif.sch_drain        <= ctx.drain;
   endfunction
 
   function void step();
@@ -120,6 +131,14 @@ class fv_mem_ut_sch;
     end
     vif.err_ready <= ($urandom_range(99) < ctx.err_ready_pct);
     drive_regs();
+  endfunction
+
+  function void clear_reports();
+    reports.delete();
+    report_cycle.delete();
+    report_tag.delete();
+    report_tagv.delete();
+    report_ch.delete();
   endfunction
 
   // Retire every tag: clear the abort bits (the test calls it with the port idle).

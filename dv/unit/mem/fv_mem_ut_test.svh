@@ -11,20 +11,28 @@
 // - reserve: the other write clients saturate the shared write slots; RECW, then STGW and BSW
 //   writes must each be accepted within 150 cycles while the others wait.
 // - error: SLVERR and DECERR pages (whole bursts, and reads with errors from a beat inside the
-//   burst) in one frame's window and in one channel's untagged window: reports name client,
-//   channel, tag, direction, first error code and address; the scheduler model aborts the
-//   frame; its later requests complete with DROP and never reach AXI; the other frames'
-//   traffic continues and is checked. Then, with the frame still aborted and its channel's
+//   burst) in two frames' windows and in one channel's untagged window, with the report stream
+//   rarely ready, so that errors of several clients and both frames arrive while a report is
+//   pending: reports name client, channel, tag, direction, error code and address of an error
+//   burst; each error frame has exactly one report and the merged count covers the rest
+//   (doc/mem.rst, error routing); the scheduler model aborts on the report, and exactly the
+//   two error frames end aborted; their later requests complete with DROP and never reach
+//   AXI; the other frames' traffic continues and is checked. Then, with the frame still aborted and its channel's
 //   token bucket in debt (a read of another frame of the channel held at the gate), one
 //   isolated read per read client: each completes locally without waiting for the bucket and
 //   offers its first beat 2 core edges after the AR transfer (doc/mem.rst, latency).
-// - errall: SLVERR and DECERR pages in every window, no frame aborted: every read client and
-//   every write client must see error responses and have them reported with its client number.
+// - errall: SLVERR and DECERR pages in every window, no frame aborted, one port's requests
+//   meeting them per round (tags released between rounds): every read client and every write
+//   client must see error responses and have them reported with its client number.
 // - regul: two channels (one in sensor-node) with token-bucket rates, loaded by several
 //   clients: bytes requested on AXI over 10,000 core cycles within 5% of RATE / 256 per cycle.
 // - rate: a memory without backpressure or gaps and every client saturating with 32-beat
 //   bursts: R and W beats per AXI cycle over 5,000 AXI cycles against doc/mem.rst's one beat
 //   per AXI cycle (at the 500 / 400 MHz clocks only: at other clocks the phase fails).
+// - drain: sch_drain (soft reset) raised while a write burst is in its data phase: no AR, AW
+//   or strobed W beat on AXI after a settle time, the burst ends with WSTRB-zero beats, every
+//   request accepted during the drain completes with DROP, the port goes idle; then both
+//   resets and traffic again.
 // - reset: both resets asserted together in the middle of random traffic, then traffic again.
 // AxQOS of every request is checked against its channel's CH_QOS (random per phase); with the
 // core clock at least 5/4 of the AXI clock every R beat must be accepted at once. A core cycle
@@ -73,11 +81,14 @@ class fv_mem_ut_test;
   fv_mem_ut_env env;
   fv_mem_ut_ctx ctx;
   string        name;
-  string        phases             [$];
-  int unsigned  lost_at_start;
+  string        phases                                                                         [$];
+  int unsigned  merged_at_start;
+  int unsigned  last_merged;  // merged-event count's increase in the last reconciled phase
   int unsigned  err_page_pct;
   int unsigned  n_err_phases;
   int unsigned  n_rd_err_mid_total;
+  int unsigned  n_merged_total;  // error events merged, over the error phases
+  int unsigned  n_multi_cli_frames;  // error phases with a frame erring on two or more clients
 
   function new(fv_mem_ut_env env, string name);
     this.env  = env;
@@ -141,8 +152,19 @@ class fv_mem_ut_test;
     setup_channels();
     env.sb.clear_stats();
     env.obs.clear_max();
-    lost_at_start = int'(env.sch_vif.err_lost);
+    release_tags();
+    merged_at_start = int'(env.sch_vif.err_merged);
     wait_core(4);  // registers reach mem before the first request
+  endtask
+
+  // A new tag lifetime: sch_tag_vld low for every tag for a few cycles, as when the frames of
+  // the previous lifetime have retired (the port is idle), so mem releases the tags' error
+  // states (doc/mem.rst, error routing).
+  task automatic release_tags();
+    foreach (ctx.tag_vld[t]) ctx.tag_vld[t] = 1'b0;
+    wait_core(4);
+    foreach (ctx.tag_vld[t]) ctx.tag_vld[t] = 1'b1;
+    wait_core(2);
   endtask
 
   // Wait until every client is done and the AXI side is idle, then check the idle state. A
@@ -177,10 +199,11 @@ class fv_mem_ut_test;
   endtask
 
   task automatic end_phase(string phase);
-    int unsigned lost;
+    int unsigned merged;
     drain(phase);
-    lost = int'(env.sch_vif.err_lost);
-    env.sb.check_idle(env.sch, lost - lost_at_start, phase);
+    merged      = int'(env.sch_vif.err_merged);
+    last_merged = merged - merged_at_start;
+    env.sb.check_idle(env.sch, last_merged, phase);
     if (!env.mem_idle()) ctx.flag("idle", {phase, ": mem_idle low with the port idle"});
     if (env.ref_img.locks_held() != 0) ctx.fail({phase, ": page locks left"});
     $display(
@@ -190,7 +213,7 @@ class fv_mem_ut_test;
                 name, phase, env.sb.n_rd, env.sb.n_rd_drop, env.sb.n_rd_err, env.sb.n_wr,
                 env.sb.n_wr_drop, env.sb.n_wr_err, env.sb.n_rd_beats_checked, env.obs.max_rd,
                 env.obs.max_wr));
-    if (env.sb.n_rd_drop + env.sb.n_wr_drop != 0 && phase != "error")
+    if (env.sb.n_rd_drop + env.sb.n_wr_drop != 0 && phase != "error" && phase != "drain")
       ctx.fail({phase, ": DROP completions without an error phase"});
   endtask
 
@@ -382,25 +405,28 @@ class fv_mem_ut_test;
 
   task automatic phase_error();
     int              t = $urandom_range(FV_TAG_N - 1);
+    int              t2 = (t + 2) % FV_TAG_N;  // second frame with errors; t + 1 stays clean
     int              x = $urandom_range(CFG_NUM_CH - 1);
     longint unsigned lo;
     begin_phase("error");
     env.sch.clear_counts();
     ctx.err_tag         = t;
+    ctx.err_tag2        = t2;
     ctx.err_untagged_ch = x;
     ctx.err_page_pct    = err_page_pct;
     // Untagged descriptor traffic (no frame to abort) keeps meeting error pages all phase.
     ctx.untagged_pct    = 50;
     ctx.untagged_ch     = '{x};
     ctx.auto_abort      = 1'b1;
-    ctx.err_ready_pct   = 10;  // reports wait: one pending per client, the rest counted lost
+    // Reports wait: errors of several clients and both frames arrive while one is pending.
+    ctx.err_ready_pct   = 3;
     foreach (ctx.rd_quota[p]) ctx.rd_quota[p] = 100;
     foreach (ctx.wr_quota[p]) ctx.wr_quota[p] = 60;
     // Error pages ErrPage0 + 0..2 SLVERR and + 3..4 DECERR for whole bursts (reads and
     // writes); + 5..6 SLVERR and + 7 DECERR from a beat inside read bursts (writes OKAY).
     env.slave.beat_err_windows.delete();
-    for (int k = 0; k < 2; k++) begin
-      int unsigned w = (k == 0) ? t : FV_TAG_N + x;
+    for (int k = 0; k < 3; k++) begin
+      int unsigned w = (k == 0) ? t : (k == 1) ? t2 : FV_TAG_N + x;
       lo = ctx.page_addr(w, ctx.ErrPage0);
       ctx.mem_cfg.add_err_window(lo, lo + 3 * 4096 - 1, fv_axi_pkg::FV_AXI_RESP_SLVERR);
       ctx.mem_cfg.add_err_window(lo + 3 * 4096, lo + 5 * 4096 - 1, fv_axi_pkg::FV_AXI_RESP_DECERR);
@@ -409,11 +435,27 @@ class fv_mem_ut_test;
       env.slave.add_beat_err_window(lo + 7 * 4096, lo + 8 * 4096 - 1,
                                     fv_axi_pkg::FV_AXI_RESP_DECERR);
     end
-    $display(
-      "%t %s: error pages in the window of tag %0d (channel %0d) and channel %0d's untagged window",
-      $time, name, t, ctx.frame_ch[t], x);
+    $display("%s",
+             $sformatf(
+               {"%t %s: error pages in the windows of tags %0d and %0d (channels %0d, %0d) and ",
+                "channel %0d's untagged window"}, $time, name, t, t2, ctx.frame_ch[t],
+                 ctx.frame_ch[t2], x));
     end_phase("error");
-    if (!ctx.abort[t]) ctx.fail("error: no report aborted the frame with the error pages");
+    // The bench's model of the rule: exactly the frames with error bursts are aborted, each by
+    // one report (check_idle), whatever the number of their errors and clients.
+    foreach (ctx.abort[u])
+      if (ctx.abort[u] != env.sb.tag_err_seen[u])
+        ctx.flag("err_report", $sformatf(
+                 "error: tag %0d %s, its frame had %s tagged error bursts",
+                 u,
+                 ctx.abort[u] ? "aborted" : "not aborted",
+                 env.sb.tag_err_seen[u] ? "" : "no"
+                 ));
+    if (!env.sb.tag_err_seen[t] || !env.sb.tag_err_seen[t2])
+      ctx.fail("error: a frame with error pages met no error (case not exercised)");
+    n_merged_total += last_merged;
+    if ($countones(env.sb.tag_err_cli[t]) >= 2 || $countones(env.sb.tag_err_cli[t2]) >= 2)
+      n_multi_cli_frames++;
     if (env.sb.n_rd_drop == 0 || env.sb.n_wr_drop == 0)
       ctx.flag("drop", $sformatf(
                "error: %0d reads and %0d writes completed with DROP, expected some of each",
@@ -435,6 +477,9 @@ class fv_mem_ut_test;
          "of other frames after it; %0d reads with the first error inside the burst"}, $time, name,
           ctx.abort_cycle[t], env.sch.n_tagged, env.sch.n_untagged, env.sb.n_other_after_abort,
           env.sb.n_rd_err_mid));
+    $display(
+      "%t %s: error: %0d error events merged; clients with errors 0x%0h (tag %0d), 0x%0h (tag %0d)",
+      $time, name, last_merged, env.sb.tag_err_cli[t], t, env.sb.tag_err_cli[t2], t2);
     drop_latency_probe(t);
     n_err_phases++;
     n_rd_err_mid_total += env.sb.n_rd_err_mid;
@@ -442,6 +487,7 @@ class fv_mem_ut_test;
     env.sch.retire_all();
     ctx.auto_abort = 1'b0;
     ctx.err_tag    = -1;
+    ctx.err_tag2   = -1;
     default_mem_cfg();
     wait_core(4);
   endtask
@@ -545,27 +591,47 @@ class fv_mem_ut_test;
   endtask
 
   // Error pages in every window (whole-burst SLVERR and DECERR, per-beat read errors) and no
-  // abort: each client's error responses are routed to it and reported with its client number.
+  // abort, one port at a time: each round gives one client's requests in one direction error
+  // pages, runs every client, reconciles the reports and releases the tags, so that each error
+  // frame's one report names that client: every client's error responses are routed to it and
+  // reported with its client number.
   task automatic phase_errall();
     longint unsigned lo;
-    begin_phase("errall");
+    int unsigned     n_rd_err = 0;
+    int unsigned     n_wr_err = 0;
+    int unsigned     n_rep = 0;
     env.sch.clear_counts();
-    ctx.err_all       = 1'b1;
-    ctx.err_page_pct  = 30;
-    ctx.err_ready_pct = 100;
-    foreach (ctx.rd_quota[p]) ctx.rd_quota[p] = 80;
-    foreach (ctx.wr_quota[p]) ctx.wr_quota[p] = 50;
-    env.slave.beat_err_windows.delete();
-    for (int w = 0; w < ctx.NumWin; w++) begin
-      lo = ctx.page_addr(w, ctx.ErrPage0);
-      ctx.mem_cfg.add_err_window(lo, lo + 3 * 4096 - 1, fv_axi_pkg::FV_AXI_RESP_SLVERR);
-      ctx.mem_cfg.add_err_window(lo + 3 * 4096, lo + 5 * 4096 - 1, fv_axi_pkg::FV_AXI_RESP_DECERR);
-      env.slave.add_beat_err_window(lo + 5 * 4096, lo + 7 * 4096 - 1,
-                                    fv_axi_pkg::FV_AXI_RESP_SLVERR);
-      env.slave.add_beat_err_window(lo + 7 * 4096, lo + 8 * 4096 - 1,
-                                    fv_axi_pkg::FV_AXI_RESP_DECERR);
+    for (int round = 0; round < UtNumRd + UtNumWr; round++) begin
+      begin_phase("errall");
+      ctx.err_all       = 1'b1;
+      ctx.err_port_wr   = (round >= UtNumRd);
+      ctx.err_port      = ctx.err_port_wr ? round - UtNumRd : round;
+      ctx.err_page_pct  = 50;
+      ctx.err_ready_pct = 100;
+      foreach (ctx.rd_quota[p]) ctx.rd_quota[p] = 12;
+      foreach (ctx.wr_quota[p]) ctx.wr_quota[p] = 8;
+      if (ctx.err_port_wr) ctx.wr_quota[ctx.err_port] = 40;
+      else ctx.rd_quota[ctx.err_port] = 40;
+      env.slave.beat_err_windows.delete();
+      for (int w = 0; w < ctx.NumWin; w++) begin
+        lo = ctx.page_addr(w, ctx.ErrPage0);
+        ctx.mem_cfg.add_err_window(lo, lo + 3 * 4096 - 1, fv_axi_pkg::FV_AXI_RESP_SLVERR);
+        ctx.mem_cfg.add_err_window(lo + 3 * 4096, lo + 5 * 4096 - 1,
+                                   fv_axi_pkg::FV_AXI_RESP_DECERR);
+        env.slave.add_beat_err_window(lo + 5 * 4096, lo + 7 * 4096 - 1,
+                                      fv_axi_pkg::FV_AXI_RESP_SLVERR);
+        env.slave.add_beat_err_window(lo + 7 * 4096, lo + 8 * 4096 - 1,
+                                      fv_axi_pkg::FV_AXI_RESP_DECERR);
+      end
+      end_phase("errall");
+      n_rd_err += env.sb.n_rd_err;
+      n_wr_err += env.sb.n_wr_err;
+      env.slave.beat_err_windows.delete();
+      ctx.err_all  = 1'b0;
+      ctx.err_port = -1;
+      default_mem_cfg();
     end
-    end_phase("errall");
+    n_rep = env.sch.n_tagged + env.sch.n_untagged;
     foreach (UtRdCli[p])
       if (env.sch.n_rep_rd[UtRdCli[p]] == 0)
         ctx.fail($sformatf("errall: no read error reported for client %s", UtCliName[UtRdCli[p]]));
@@ -573,11 +639,123 @@ class fv_mem_ut_test;
       if (env.sch.n_rep_wr[UtWrCli[p]] == 0)
         ctx.fail($sformatf("errall: no write error reported for client %s", UtCliName[UtWrCli[p]]));
     $display("%t %s: errall: %0d reads and %0d writes with errors, %0d reports", $time, name,
-             env.sb.n_rd_err, env.sb.n_wr_err, env.sch.n_tagged + env.sch.n_untagged);
-    env.slave.beat_err_windows.delete();
-    ctx.err_all = 1'b0;
-    default_mem_cfg();
+             n_rd_err, n_wr_err, n_rep);
     wait_core(4);
+  endtask
+
+  // Soft-reset drain (doc/mem.rst; doc/registers.rst, soft reset): random traffic of every
+  // client with long bursts and slow client W data, so that write bursts are in their data
+  // phase; sch_drain rises while one is. From DrainSettle cycles after the rise no AR or AW
+  // and no W beat with a WSTRB bit set may appear on AXI; the bursts in their data phase end
+  // with WSTRB-zero beats (the scoreboard checks the beats before them and applies only
+  // those); every request accepted while sch_drain is set completes with DROP; the issued
+  // reads complete with their data; the port goes idle. Then both resets, as the soft reset
+  // applies them, sch_drain falls, and traffic runs again.
+  task automatic phase_drain();
+    fv_axi_pkg::fv_axi_mem_cfg c = ctx.mem_cfg;
+    // AR, AW and W already past the core's W register drain at one transfer per AXI cycle:
+    // crossing FIFO, synchronizers and AXI register, 24 AXI cycles with margin.
+    int unsigned DrainSettle = (24 * ut_period_ps(
+      1'b1
+    ) + ut_period_ps(
+      1'b0
+    ) - 1) / ut_period_ps(
+      1'b0
+    ) + 8;
+    int unsigned n_ar0;
+    int unsigned n_aw0;
+    int unsigned n_strb0;
+    int unsigned n_zero0;
+    int unsigned n = 0;
+    bit in_data;
+    begin_phase("drain");
+    c.arready_pct = 100;
+    c.awready_pct = 100;
+    c.wready_pct  = 100;
+    ctx.len_min   = 8;
+    ctx.len_max   = UtMaxBeats;
+    ctx.w_gap_pct = 60;
+    foreach (ctx.rd_quota[p]) ctx.rd_quota[p] = 1000;
+    foreach (ctx.wr_quota[p]) ctx.wr_quota[p] = 1000;
+    wait_core($urandom_range(3000, 1500));
+    // Wait for a write burst in its data phase: some beats of it taken, not all.
+    do begin
+      wait_core(1);
+      in_data = 1'b0;
+      foreach (env.wr_drv[p])
+      if (env.wr_drv[p].w_q.size() != 0 && env.wr_drv[p].w_q[0].w_sent > 0 &&
+            env.wr_drv[p].w_q[0].w_sent + 2 < env.wr_drv[p].w_q[0].beats())
+        in_data = 1'b1;
+    end while (!in_data &&
+    ++n
+    < 5000);
+    if (!in_data) ctx.fail("drain: no write burst in its data phase (case not exercised)");
+    ctx.drain       = 1'b1;
+    ctx.drain_cycle = ctx.core_cycle + 1;
+    $display("%t %s: drain: sch_drain set at core cycle %0d, %0d reads and %0d writes on AXI",
+             $time, name, ctx.drain_cycle, env.obs.rd_out, env.obs.wr_out);
+    wait_core(DrainSettle);
+    n_ar0   = env.obs.n_ar;
+    n_aw0   = env.obs.n_aw;
+    n_strb0 = env.obs.n_w_strb;
+    n_zero0 = env.obs.n_w_zero;
+    wait_core(1500);  // the clients keep presenting requests
+    foreach (ctx.rd_quota[p]) ctx.rd_quota[p] = 0;
+    foreach (ctx.wr_quota[p]) ctx.wr_quota[p] = 0;
+    end_phase("drain");
+    if (env.obs.n_ar != n_ar0 || env.obs.n_aw != n_aw0)
+      ctx.flag("drain", $sformatf(
+               "drain: %0d AR and %0d AW on AXI later than %0d cycles after sch_drain rose",
+               env.obs.n_ar - n_ar0,
+               env.obs.n_aw - n_aw0,
+               DrainSettle
+               ));
+    if (env.obs.n_w_strb != n_strb0)
+      ctx.flag("drain", $sformatf(
+               "drain: %0d W beats with WSTRB set later than %0d cycles after sch_drain rose",
+               env.obs.n_w_strb - n_strb0,
+               DrainSettle
+               ));
+    if (env.obs.n_w_zero == 0 || env.sb.n_wr_drained == 0)
+      ctx.fail($sformatf(
+               {
+                 "drain: %0d WSTRB-zero beats on AXI, %0d writes ended with them (case not ",
+                 "exercised)"
+               },
+               env.obs.n_w_zero,
+               env.sb.n_wr_drained
+               ));
+    if (env.sb.n_rd_drop == 0 || env.sb.n_wr_drop == 0)
+      ctx.fail($sformatf(
+               "drain: %0d reads and %0d writes completed locally, expected some of each",
+               env.sb.n_rd_drop,
+               env.sb.n_wr_drop
+               ));
+    $display("%s",
+             $sformatf(
+               {"%t %s: drain: %0d writes ended with WSTRB-zero beats (%0d such beats, %0d after ",
+                "the settle time), %0d reads and %0d writes completed locally"}, $time, name,
+                 env.sb.n_wr_drained, env.obs.n_w_zero, env.obs.n_w_zero - n_zero0,
+                 env.sb.n_rd_drop, env.sb.n_wr_drop));
+    // The soft reset's reset of both domains, then sch_drain falls.
+    env.rst_vif.core_rst_n = 1'b0;
+    env.rst_vif.axi_rst_n  = 1'b0;
+    wait_core(30);
+    env.ref_img.reset_locks();
+    @(posedge env.rst_vif.core_clk);
+    #0.3ns env.rst_vif.core_rst_n = 1'b1;
+    @(posedge env.rst_vif.axi_clk);
+    #0.3ns env.rst_vif.axi_rst_n = 1'b1;
+    wait_core(20);
+    ctx.drain = 1'b0;
+    wait_core(2);
+    ctx.drain_cycle = 0;
+    begin_phase("after drain");
+    foreach (ctx.rd_quota[p]) ctx.rd_quota[p] = 40;
+    foreach (ctx.wr_quota[p]) ctx.wr_quota[p] = 30;
+    end_phase("after drain");
+    if (env.sb.n_rd < 40 * UtNumRd || env.sb.n_wr < 30 * UtNumWr)
+      ctx.fail("after drain: not every request completed");
   endtask
 
   // Bytes of channel ch requested on AXI in core cycles [from, to)
@@ -871,8 +1049,8 @@ class fv_mem_ut_test;
     foreach (ctx.rd_quota[p]) ctx.rd_quota[p] = 0;
     foreach (ctx.wr_quota[p]) ctx.wr_quota[p] = 0;
     env.ref_img.reset_locks();
-    env.sb.exp_reports.delete();
-    env.sch.reports.delete();
+    env.sb.clear_expected();
+    env.sch.clear_reports();
     env.agent.monitor.clear_counts();
     if ($urandom_range(1) != 0) begin
       @(posedge env.rst_vif.core_clk);
@@ -888,7 +1066,7 @@ class fv_mem_ut_test;
       #0.3ns env.rst_vif.core_rst_n = 1'b1;
     end
     wait_core(20);
-    lost_at_start = int'(env.sch_vif.err_lost);
+    merged_at_start = int'(env.sch_vif.err_merged);
     if (!env.mem_idle()) ctx.flag("idle", "reset: mem_idle low after the reset");
   endtask
 
@@ -911,7 +1089,7 @@ class fv_mem_ut_test;
     string list;
     int    start;
     if (!$value$plusargs("phases=%s", list))
-      list = "random,limits,reserve,error,errall,regul,rate,reset";
+      list = "random,limits,reserve,error,errall,regul,rate,drain,reset";
     start = 0;
     for (int i = 0; i <= list.len(); i++) begin
       if (i == list.len() || list[i] == ",") begin
@@ -937,6 +1115,8 @@ class fv_mem_ut_test;
           ut_period_ps(1'b0), ut_period_ps(1'b1)));
     n_err_phases           = 0;
     n_rd_err_mid_total     = 0;
+    n_merged_total         = 0;
+    n_multi_cli_frames     = 0;
     env.obs.check_rready   = ut_nominal_ratio();
     env.rst_vif.core_rst_n = 1'b0;
     env.rst_vif.axi_rst_n  = 1'b0;
@@ -959,6 +1139,7 @@ class fv_mem_ut_test;
         "errall":  phase_errall();
         "regul":   phase_regul();
         "rate":    phase_rate();
+        "drain":   phase_drain();
         "reset":   phase_reset();
         default:   ctx.fail({"unknown phase ", phases[i]});
       endcase
@@ -971,6 +1152,15 @@ class fv_mem_ut_test;
                },
                n_rd_err_mid_total,
                env.slave.n_okay_after_err
+               ));
+    if (n_err_phases != 0 && (n_merged_total == 0 || n_multi_cli_frames == 0))
+      ctx.fail($sformatf(
+               {
+                 "error: %0d error events merged, %0d phases with a frame erring on several ",
+                 "clients: errors while a report is pending not exercised"
+               },
+               n_merged_total,
+               n_multi_cli_frames
                ));
     $display("%s: return-buffer occupancy (beats on AR not yet taken), largest per read client:",
              name);

@@ -117,6 +117,7 @@ class fv_mem_ut_wr_drv;
       pend.t_accept = ctx.core_cycle;
       pend.abort_at_accept = pend.tagv &&
         (sch_vif.sch_abort[pend.tag] || (ctx.is_brk("drop") && ctx.abort[pend.tag]));
+      pend.drain_at_accept = (sch_vif.sch_drain === 1'b1);
       pend.others_blocked = others_blocked();
       w_q.push_back(pend);
       b_q.push_back(pend);
