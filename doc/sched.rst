@@ -560,7 +560,9 @@ asserts the stream rules of every stream the command processor drives, the frame
 table rules, the MB command order and flags on each stream, the group-start event before its
 segment's MBs, at most one row QP request open, the staging slot count, the descriptor client's
 burst shapes and the interrupt records; a run starts only on an idle sequencer, a pre-check
-never starts one, and a completion record is made only for a channel whose slot is full. Run so
+never starts one, and a completion record is made only for a channel whose slot is full;
+CH_STATUS.BUSY falls only in a cycle where CH_DESC_TAIL changes (a_busy_tail), and CH_CTRL.EN
+rises only while BUSY is 0 (a_en_rise_idle, the register file's rule 8). Run so
 far: Verilator -Wall and slang lint of both configurations, the Yosys elaboration check, the
 reset tests of both configurations (``dv/tests.list``), and the top-level descriptor-ring test
 of ``dv/tests`` (every descriptor check, NEED_IDR, fetch errors, error capture, a started

@@ -705,6 +705,8 @@ class fv_venc_regs_test #(
       wr_ok(ra("CH_CTRL", ch), en | ($urandom & ~32'h1), "EN with a valid setup");
       model_write(get("CH_CTRL"), ch, en);
       check(ra("CH_CTRL", ch), en, '1, "EN set");
+      // EN written 1 while it reads 1 (BUSY 0): no rise, no error (doc/registers.rst, rule 8)
+      wr_ok(ra("CH_CTRL", ch), en, "EN written 1 again while EN is 1");
       check(ra("CH_STATUS", ch), get("CH_STATUS").rst, '1,
             "enabled empty channel: NEED_IDR and DESC_EMPTY, not BUSY");
       // Lock registers refuse writes while EN is 1, other registers do not

@@ -572,6 +572,28 @@ class fv_venc_top_desc_test #(
                "%s: CH_DESC_TAIL stayed at %0d, HEAD is %0d (%s)", r.tag(), r.tail, r.head, what));
   endtask
 
+  // Poll CH_STATUS of r back to back until BUSY reads 0, then read CH_DESC_TAIL: it must have
+  // moved past the frame BUSY reported (doc/registers.rst, descriptor ring: BUSY falls with the
+  // TAIL advance, never before). The bound checker fv_sch_chk checks the same at every cycle.
+  task automatic busy_tail(ring_t r, string what);
+    bit [31:0] v;
+    bit [31:0] t;
+    bit        low = 1'b0;
+    for (int unsigned i = 0; i < 4 * FramePollReads && !low; i++) begin
+      env.rd_ok(r.ca("CH_STATUS"), v);
+      low = !v[fv_regs_pkg::FV_CH_STATUS_BUSY_LSB];
+    end
+    if (!low) begin
+      env.fail($sformatf("%s: CH_STATUS.BUSY never fell (%s)", r.tag(), what));
+      return;
+    end
+    env.rd_ok(r.ca("CH_DESC_TAIL"), t);
+    if (t[15:0] == 16'(r.tail))
+      env.fail($sformatf(
+               "%s: CH_STATUS.BUSY read 0 with CH_DESC_TAIL still %0d (%s)", r.tag(), r.tail, what
+               ));
+  endtask
+
   // Poll until (CH_STATUS & mask) of r is exp; fails with what when it never is.
   task automatic wait_status(ring_t r, bit [31:0] mask, bit [31:0] exp, string what);
     bit [31:0] v;
@@ -677,11 +699,16 @@ class fv_venc_top_desc_test #(
     env.check(r.ca("CH_CLASS"), 32'(r.is_rt), '1, "class kept after the refused write");
     env.wr_ok(r.ca("CH_QOS"), 32'(r.qos), "a register without lock while BUSY is 1");
     env.wr_err(r.ca("CH_CTRL"), 1, "CH_CTRL.EN, full rule (PSTRB 0011)", 4'h3);
+    // Setting EN would reset the context of the frame in flight: refused while BUSY is 1
+    // (doc/registers.rst, PSLVERR rule 8), EN stays 0
+    env.wr_err(r.ca("CH_CTRL"), 1, "CH_CTRL.EN set while CH_STATUS.BUSY is 1");
+    env.check(r.ca("CH_CTRL"), 0, 32'h1, "CH_CTRL.EN still 0 after the refused write");
     // The lock checks above are only conclusive while the frame is still in flight
     env.check(r.ca("CH_STATUS"), busy, busy, "BUSY still 1 after the lock checks");
     // The frame in flight completes with CH_CTRL.EN 0; the next entry is not fetched while the
     // channel is disabled (doc/sched.rst, descriptor fetch). CH_CTRL.EN is set again only after
     // that: its rising edge resets the channel's context (doc/sched.rst, register copies)
+    busy_tail(r, "first valid frame, CH_CTRL.EN 0");
     wait_tail(r, tick_lo, "first valid frame, CH_CTRL.EN 0", ok, 1);
     env.wait_core(1000);
     take_bus();

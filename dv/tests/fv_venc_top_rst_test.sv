@@ -4,7 +4,10 @@
 // 1. A batch of invalid descriptors on channel 0 completes (the reference run).
 // 2. CTRL.SOFT_RST while AXI bursts are outstanding (long read and write latency), once with a
 //    descriptor fetch and once with a status write outstanding: every burst outstanding
-//    completes on AXI before SOFT_RST reads 0, and while it reads 1 other shadow and core
+//    completes on AXI before SOFT_RST reads 0, no new AXI burst starts from DrainSettle core
+//    cycles after the SOFT_RST write (doc/mem.rst, soft-reset drain; the bound checker
+//    fv_mem_chk checks at every cycle that nothing is granted and every W beat entering the W
+//    register has WSTRB zero while the drain lasts), and while it reads 1 other shadow and core
 //    registers refuse accesses (PSLVERR rule 7); the register file keeps its values except
 //    CTRL.EN and CH_CTRL.EN; every core-domain register is at its reset value
 //    (CH_STATUS.DESC_EMPTY excepted: HEAD keeps its value while TAIL returns to 0); the channel,
@@ -30,6 +33,8 @@ class fv_venc_top_rst_test #(
 
   localparam int unsigned SlowLatency = 300;  // AXI cycles of a burst held outstanding
   localparam int unsigned TrafficWait = 40000;  // core cycles to wait for outstanding bursts
+  // Core cycles after the SOFT_RST write for the requests already granted to pass the crossing
+  localparam int unsigned DrainSettle = 100;
 
   function new(virtual tb_fv_venc_top_if vif,
                virtual fv_axi_if #(
@@ -133,6 +138,9 @@ class fv_venc_top_rst_test #(
     bit          [31:0] size_before;
     bit          [31:0] head_before;
     int unsigned        n_judged = 0;
+    int unsigned        n_rd_settled = 0;
+    int unsigned        n_wr_settled = 0;
+    bit                 settled = 1'b0;
     bit          [31:0] soft_rst = env.rm.bit_of("CTRL.SOFT_RST");
     set_latency(1'b1);
     env.rd_ok(r.ca("CH_QOS"), qos_before);
@@ -143,6 +151,16 @@ class fv_venc_top_rst_test #(
     n_wr_before = env.mem.monitor.n_wr + wr_open();
     env.wr_ok(env.ga("CTRL"), env.rm.get("CTRL").rst | 32'h3 | env.rm.get("CTRL").w1smask,
               "CTRL.SOFT_RST with bursts outstanding");
+    // The bursts seen by DrainSettle cycles after the write are all there will be until the
+    // soft reset completes.
+    fork
+      begin
+        env.wait_core(DrainSettle);
+        n_rd_settled = env.mem.monitor.n_rd + rd_open();
+        n_wr_settled = env.mem.monitor.n_wr + wr_open();
+        settled      = 1'b1;
+      end
+    join_none
     // While SOFT_RST reads 1, shadow and core registers other than CTRL refuse every access
     // (doc/registers.rst, PSLVERR rule 7); an access is judged when CTRL reads 1 before and
     // after it. The outstanding bursts keep the soft reset waiting long enough.
@@ -167,6 +185,13 @@ class fv_venc_top_rst_test #(
     end
     if (!done) env.fail("CTRL.SOFT_RST still reads 1 after the polling limit");
     if (n_judged == 0) env.fail("the soft reset ended before an access could be judged");
+    if (!settled) env.fail("the soft reset ended before the drain's settle time");
+    else if (env.mem.monitor.n_rd != n_rd_settled || env.mem.monitor.n_wr != n_wr_settled)
+      env.fail($sformatf(
+               "%0d reads and %0d writes on AXI started during the soft-reset drain",
+               env.mem.monitor.n_rd - n_rd_settled,
+               env.mem.monitor.n_wr - n_wr_settled
+               ));
     // Every AXI transaction outstanding at the soft reset completed first
     if (rd_open() != 0 || wr_open() != 0)
       env.fail(

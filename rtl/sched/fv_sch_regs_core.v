@@ -1,8 +1,9 @@
 // fv_sch_regs_core: core-domain service of register requests, and the soft-reset sequencer.
 // Function: takes one request at a time from the APB-to-core crossing ({wr, glb, ch, ofs,
-//   data}); checks the lock rule against CH_STATUS.BUSY and CH_CTRL.EN of the channel; applies
-//   a write to the shadow copies (fv_sch_regs_copy) or, for CH_ERR_INFO, its W1C bit; reads
-//   a core-domain register from the command processor's sch_stat_* values; and returns
+//   data}); checks the lock rule against CH_STATUS.BUSY and CH_CTRL.EN of the channel, and
+//   refuses a CH_CTRL write that sets EN while BUSY is 1; applies a write to the shadow copies
+//   (fv_sch_regs_copy) or, for CH_ERR_INFO, its W1C bit; reads a core-domain register from the
+//   command processor's sch_stat_* values; and returns
 //   {err, rdata} through the core-to-APB crossing. A write of CTRL with SOFT_RST = 1 starts
 //   the soft reset: sch_reg_soft_rst rises; once the command processor and the memory port
 //   have been idle for SRST_IDLE cycles in a row, sch_srst_req (a register, the reset request
@@ -151,9 +152,14 @@ module fv_sch_regs_core #(
     endcase
   end
 
-  wire           lock_err = r_wr_q && r_lock && (|(ch_sel & (sch_stat_busy | ch_en)));
+  wire lock_err = r_wr_q && r_lock && (|(ch_sel & (sch_stat_busy | ch_en)));
+  // Setting CH_CTRL.EN resets the channel context, which a frame in flight still uses: refused
+  // while BUSY is 1 (BUSY cannot rise before the write applies, as a frame starts only with EN).
+  wire           en_err = r_wr_q && !r_glb_q && (r_ofs_q == FV_CH_CTRL_OFS[7:2]) &&
+      r_data_q[FV_CH_CTRL_EN_LSB] && (|(ch_sel & sch_stat_busy & ~ch_en));
+  wire core_err = lock_err || en_err;
 
-  reg  [NRD-1:0] rd_sel;  // one-hot core register of a read
+  reg [NRD-1:0] rd_sel;  // one-hot core register of a read
 
   always @(*) begin
     rd_sel = {NRD{1'b0}};
@@ -186,8 +192,8 @@ module fv_sch_regs_core #(
       rd_sel_q <= {NRD{1'b0}};
       ch_sel_q <= {NUM_CH{1'b0}};
     end else if (state_q == CS_CHK) begin
-      err_q    <= lock_err;
-      apply_q  <= r_wr_q && !lock_err;
+      err_q    <= core_err;
+      apply_q  <= r_wr_q && !core_err;
       rd_sel_q <= rd_sel;
       ch_sel_q <= ch_sel;
     end

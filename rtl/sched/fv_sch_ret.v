@@ -811,7 +811,9 @@ module fv_sch_ret #(
   assign ret_act = act_q | ch_cpl;
   assign ret_abt = act_q & ch_code_err;
   assign ret_idle = (tb_q == {FV_TAG_N{1'b0}}) && (act_q == {NUM_CH{1'b0}}) && !c1_v_q && !c2_v_q;
-  assign sch_stat_busy = act_q | ch_cpl;
+  // BUSY holds through the status write until the edge that advances CH_DESC_TAIL
+  // (dma_st_pend falls with it), so a read never sees BUSY = 0 with the old TAIL.
+  assign sch_stat_busy = act_q | ch_cpl | dma_st_pend;
   assign sch_stat_ring_stall = stall_q;
   assign sch_stat_bs_wr_ptr = bsw_q;
   assign sch_stat_err_addr = eadr_q;

@@ -81,5 +81,8 @@ bind fv_sch_cmd fv_sch_chk #(
   .st_pc       (u_start.pc_q && st_busy),
   .cpl_push    (dma_st_valid && dma_st_ready),
   .cpl_ch      (dma_st_data[FV_CH_W-1:0]),
-  .slot_full   (dma_slot_full)
+  .slot_full   (dma_slot_full),
+  .stat_busy   (sch_stat_busy),
+  .stat_tail   (sch_stat_tail),
+  .reg_ch_en   (sch_reg_ch_en)
 );

@@ -8,8 +8,9 @@
 // POS, the row and frame flags); the group-start event before the first MB command of its
 // segment; at most one row QP request open; staging slots in use never above the slot count;
 // the descriptor client's burst shapes and write-data order; non-empty interrupt records; a
-// run starts only on an idle sequencer, a pre-check never starts one, and a completion record
-// is only made for a channel whose descriptor slot is full.
+// run starts only on an idle sequencer, a pre-check never starts one, a completion record
+// is only made for a channel whose descriptor slot is full, and CH_STATUS.BUSY falls only in
+// the cycle CH_DESC_TAIL advances, and CH_CTRL.EN rises only while BUSY is 0.
 // Bound by dv/assert/sched/fv_sch_bind.sv; violations go through fv_chk_log_pkg.
 module fv_sch_chk #(
   parameter int NUM_CH           = 8,       // channels (descriptor rings)
@@ -88,6 +89,9 @@ module fv_sch_chk #(
   st_pc,
   cpl_push,
   cpl_ch,
+  stat_busy,
+  stat_tail,
+  reg_ch_en,
   slot_full
 );
 
@@ -181,6 +185,9 @@ module fv_sch_chk #(
   input logic st_pc;  // the start engine works on a pre-check
   input logic cpl_push;  // a completion record enters the status write-back
   input logic [FV_CH_W-1:0] cpl_ch;  // its channel
+  input logic [NUM_CH-1:0] stat_busy;  // CH_STATUS.BUSY
+  input logic [NUM_CH*16-1:0] stat_tail;  // CH_DESC_TAIL
+  input logic [NUM_CH-1:0] reg_ch_en;  // CH_CTRL.EN copy (register file)
   input logic [NUM_CH-1:0] slot_full;  // descriptor slot holds descriptor TAIL
 
   import fv_chk_log_pkg::*;
@@ -398,6 +405,33 @@ module fv_sch_chk #(
     a_stg_used :
     assert property (stg_used[c*5 +: 5] <= stg_cnt[c*5 +: 5] || stg_cnt[c*5 +: 5] == '0)
     else fv_chk_log::report("sch_stg_used", "more staging slots in use than the slot count");
+  end
+
+  // ---- CH_STATUS.BUSY falls only with the CH_DESC_TAIL advance -------------------------------
+  // Registered copies instead of $past: Verilator evaluates $past wrongly in generate loops.
+  logic [   NUM_CH-1:0] busy_q;
+  logic [NUM_CH*16-1:0] tail_q;
+  logic [   NUM_CH-1:0] en_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+      tail_q <= '0;
+      en_q   <= '0;
+    end else begin
+      busy_q <= stat_busy;
+      tail_q <= stat_tail;
+      en_q   <= reg_ch_en;
+    end
+  end
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_busy
+    a_busy_tail :
+    assert property (busy_q[c] && !stat_busy[c] |-> stat_tail[c*16 +: 16] != tail_q[c*16 +: 16])
+    else fv_chk_log::report("sch_busy_tail", "CH_STATUS.BUSY fell before CH_DESC_TAIL advanced");
+    // The register file refuses a CH_CTRL write that sets EN while BUSY is 1 (doc/registers.rst,
+    // PSLVERR rule 8): the rise that resets the channel context never meets a frame in flight.
+    a_en_rise_idle :
+    assert property (!en_q[c] && reg_ch_en[c] |-> !busy_q[c])
+    else fv_chk_log::report("sch_en_busy", "CH_CTRL.EN rose while CH_STATUS.BUSY was 1");
   end
 
   // ---- Descriptor client bursts ------------------------------------------------------------
