@@ -24,9 +24,17 @@ measures): core cycles per MB 552.2 (``fv_venc_enc_ipp_multicam``) and 716.7
 and 512. Each frame of a channel starts after the previous frame's last write response (below),
 and a small frame is mostly pipeline fill and drain.
 
-- sched: CH_CTRL.EN set while CH_STATUS.BUSY is 1 resets the staging slot counters under the
-  frame in flight (fv_sch_seq's count of slots in use wraps; fv_sch_chk a_stg_used); the
-  register rules accept the write.
+- sched: the refusal of CH_CTRL.EN while CH_STATUS.BUSY is 1 (doc/registers.rst, PSLVERR rule
+  8) is decided in fv_sch_regs_core, which the bench of ``fv_sch_regs_copy_sensor`` does not
+  contain, so that test does not check it; ``fv_venc_top_desc_*`` checks the refused write with
+  a frame in flight, ``fv_venc_regs_*`` an EN write while EN is 1, and the bound assertion
+  a_en_rise_idle of fv_sch_chk (every ``fv_sch_cmd_*`` and top-level run) that EN never rises
+  while BUSY is 1.
+- sched: a bus-error report aborts the frame of the report's channel (fv_sch_ret), not of its
+  tag: a report still in the memory port after its frame completed would abort the channel's
+  next frame. The memory port passes a report on within a few cycles (sch takes it at once)
+  while a frame completes only after its last write response, so the case is not reachable in
+  the tests, but the tag is not compared.
 - sched: preemption and the belt offsets are tested by the command processor's unit testbench
   only; retirement and frame completion run in ``fv_venc_top_*`` and the encoding tests.
 - sched: frames of one channel do not overlap in the pipeline: the next frame of a channel
@@ -34,8 +42,6 @@ and a small frame is mostly pipeline fill and drain.
   loses the pipeline drain at each frame boundary of a single channel.
 - sched: the context record is held as per-channel registers, not a RAM; SLICE_IDX, SEQ_OK,
   STG_RD and STG_SEQ are not held (they belong to nal and vlc).
-- sched: CH_STATUS.BUSY can read 0 for a few cycles before CH_DESC_TAIL advances at the end of a
-  status write.
 - refc: sensor-node B fills need 198 cycles per column with memory streaming at full rate (6
   tiles of 32 beats), no margin under the 200-cycle stage budget.
 - refc: the data of an SLVERR or DECERR fill read is written into the belt as returned; sch
@@ -120,11 +126,13 @@ and a small frame is mostly pipeline fill and drain.
 Weaknesses
 ==========
 
-- Memory port: a bus error that finds the same client's previous report still pending is only
-  counted (``mem_sch_err_lost``); its frame is not aborted (doc/mem.rst, error routing).
 - CAVLC: the per-channel row counter SEQ of the staging header needs a clear from sched when
   ``CH_CTRL.EN`` rises; the signal is specified (doc/ec.rst) but fv_vlc has no input for it yet.
-- Soft reset: the drain with all write strobes low (doc/registers.rst, soft reset) is not built.
+- Soft reset at the top level: ``fv_venc_top_rst_*`` checks that no AXI burst starts during
+  the drain, but its traffic at the soft reset (descriptor fetches and status writes) has no
+  write burst in its data phase, so the WSTRB-zero completion is checked only by the memory-port
+  unit test (phase drain) and the bound assertion a_drain_wstrb of fv_mem_chk, which no
+  top-level test drives with such a burst.
 - Reference model: its staging-slot image follows an earlier revision of doc/formats.rst in
   places; the scoreboard compares byte streams and reconstructions only, not staging slots.
 - Sensor-node: coding rows in turn makes every P and B MB wait for its left neighbor's mode
@@ -159,7 +167,9 @@ Weaknesses
   doc/rc.rst but not exercised by its unit test; the unit test's check that some request waited
   for the size of G - 32 depends on the seed (seed 66 does not reach it).
 - Memory-port unit testbench: not checked are the bucket refill by a CH_REG_DEPTH write, that
-  local completions are not charged, mem_sch_err_lost saturation, the latency table rows other
+  local completions are not charged, mem_sch_err_merged saturation, that a frame's report
+  carries its first error in time (the bench checks that it is one of the frame's error
+  bursts, exactly one per frame), the latency table rows other
   than the local completion, and the moment a CH_QOS change takes effect; a request already in
   the port at its frame's abort is checked only as completed locally or matched on AXI.
 - Testbench code (dv/unit, dv/tests, dv/env) is not lint-clean under Verilator -Wall and slang

@@ -410,6 +410,9 @@ Rules the port relies on
   flags it).
 * The CLI field of a request is not read: the port's client number is the AXI ID (the checker
   asserts CLI equals it).
+* The command processor holds ``sch_tag_vld[t]`` until the frame of tag t has retired, after
+  every response of its requests (its error state is released only then), and raises
+  ``sch_drain`` only as the soft reset's first step.
 
 Checkers
 --------
@@ -423,7 +426,8 @@ dv/assert/common/fv_common_bind.sv):
   order; ``w_last`` on beat LEN; no ``b_valid`` without an accepted request; at most MAX_RD_OUT
   reads and MAX_WR_OUT writes outstanding on AXI; RLAST after ARLEN + 1 beats per ID; INCR of
   the bus size; one-hot grants and data-phase owner; each write-slot pool within its size and a
-  reserved slot only for its clients.
+  reserved slot only for its clients; while ``sch_drain`` is 1 no read or AXI write is granted
+  and every beat entering the W register has WSTRB zero.
 * ``fv_mem_rbuf_chk``: free count within 0..depth, a reservation never above it, beats held
   plus beats reserved within the depth (no overflow), prefetch room for every RAM read.
 * ``fv_mem_rd_cli_chk``: offers only for buffer-covered, non-aborted requests; grant and local
@@ -452,5 +456,10 @@ What was run
   clock-ratio and checker-break variants in dv/tests.list), written from this specification,
   passes for both configurations: data of every read and write, outstanding limits, reserved
   write slots, return-buffer bound, 4 KB rule, AxQOS, error routing and reports on every client,
-  drained aborted frames, regulators within 1.4% over 10,000 cycles, and R and W at 1.0000
-  beats per AXI cycle at 500 / 400 MHz (``make test``).
+  one report per error frame with errors of several clients and two frames while a report is
+  pending (the rest merged, exactly the error frames aborted), drained aborted frames, the
+  soft-reset drain (no AXI request after it, a burst in its data phase ended with WSTRB-zero
+  beats, every later request completed locally), regulators within 1.4% over 10,000 cycles,
+  and R and W at 1.0000 beats per AXI cycle at 500 / 400 MHz (``make test``). A copy of the
+  design whose tag error state is released with its report (several reports per frame) fails
+  ``fv_mem_128_err`` on the bench's one-report rule.

@@ -176,11 +176,14 @@ The hardest units have testbenches of their own; expected values come from the r
      - Status
    * - Memory port: 32 / 4 reads and 16 / 4 writes outstanding, one AXI ID per client,
        return-buffer reservation, 4 KB bursts, cross-ID reordering, backpressure, reserved
-       write slots, regulators, QoS, R and W at one beat per AXI cycle, SLVERR/DECERR routing,
-       aborted frames drained, reset under traffic
+       write slots, regulators, QoS, R and W at one beat per AXI cycle, SLVERR/DECERR routing
+       (one report per frame, no error lost), aborted frames drained, soft-reset drain with
+       WSTRB all zero, reset under traffic
      - outstanding count at each limit; every return buffer full; reordering across IDs; a
        client holding r_ready low; regulator empty and full; error on each client, read and
-       write; first error inside a burst; local completion with the bucket in debt
+       write; first error inside a burst; errors of several clients and two frames while a
+       report is pending; local completion with the bucket in debt; a write burst in its data
+       phase at the drain
      - ``fv_mem_128``, ``fv_mem_64``, ``fv_mem_128_err``, ``fv_mem_64_err``,
        ``fv_mem_128_clk``, ``fv_mem_64_clk``
      - sv
@@ -392,7 +395,8 @@ its output must equal the reconstruction read back from memory.
        stall, abort of a started frame
      - every invalid field class on every channel; SLVERR and DECERR fetch; SLVERR status write;
        valid frames end OK with SLICES, BYTE_COUNT, RING_END, NAL units and slice-table records
-       consistent with the ring; CH_CTRL.EN cleared with a frame in flight; a frame slice
+       consistent with the ring; CH_CTRL.EN cleared with a frame in flight and set again while
+       BUSY (PSLVERR); BUSY read 0 only with CH_DESC_TAIL advanced; a frame slice
        waiting for an empty ring while another channel's descriptors and frame complete; a
        later frame of another channel completes after an earlier one; CH_ABORT of a frame
        waiting for ring space and of a frame being coded; every pipeline burst inside its

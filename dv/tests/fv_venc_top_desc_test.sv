@@ -16,8 +16,8 @@
 //     status write answered with SLVERR is only captured (WRITE = 1), TAIL advances.
 // (b) Channel 1: two valid IDR frames are fetched (one 128-byte read of client DESC per
 //     entry), BUSY and GSTATUS.IDLE low; CH_CTRL.EN cleared: setup registers locked while BUSY,
-//     the frame in flight completes, the next entry is not fetched until CH_CTRL.EN is set
-//     again; both complete with FSTAT OK, TAIL, SLICE_DONE, FRAME_DONE, GSTATUS.IDLE back to 1.
+//     CH_CTRL.EN set while BUSY refused (PSLVERR), the frame in flight completes, BUSY read 0
+//     only with TAIL advanced, the next entry is not fetched until CH_CTRL.EN is set again; both complete with FSTAT OK, TAIL, SLICE_DONE, FRAME_DONE, GSTATUS.IDLE back to 1.
 // (d) Channel 1's frame slice waits for an empty bitstream ring (RING_STALL) while channel 0's
 //     failing descriptors complete (pre-checks) and a valid frame of channel 0 is coded; the
 //     ring consumed, it completes. Then a frame of channel 0 started after one of channel 1
