@@ -62,6 +62,7 @@ class fv_mem_ut_ctx;
   longint unsigned drain_cycle;  // first core cycle mem sees sch_drain, 0 outside the drain
   longint unsigned abort_cycle[FV_TAG_N];
   bit auto_abort;  // set sch_abort[tag] on a tagged error report
+  int unsigned abort_delay_max;  // cycles from the report to sch_abort, at most
 
   // Write-slot observation for the reserved-credit case: cycle since which a write port's
   // request waits for its handshake (0: none waiting)
@@ -143,6 +144,7 @@ class fv_mem_ut_ctx;
     untagged_pct    = 40;
     err_tag         = -1;
     err_tag2        = -1;
+    abort_delay_max = 6;
     err_port        = -1;
     err_port_wr     = 1'b0;
     err_all         = 1'b0;

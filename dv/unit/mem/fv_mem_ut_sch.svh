@@ -4,8 +4,8 @@
 // tag lifetimes) and sch_drain from ctx, takes the error reports with a random ready, checks the report
 // stream's rules (valid held until ready with its record stable, no X) and keeps every report
 // with its decoded fields. With ctx.auto_abort it aborts a tagged report's frame as sch does
-// (doc/interfaces.rst, abort, status and frame done): sch_abort[TAG] rises 1 to 6 cycles after
-// the report and stays set until the test retires the tag. Reset clears every abort bit.
+// (doc/interfaces.rst, abort, status and frame done): sch_abort[TAG] rises 1 to
+// ctx.abort_delay_max (6 unless a phase sets it) cycles after the report and stays set until the test retires the tag. Reset clears every abort bit.
 // With the drop checker deliberately broken the abort bits are kept in ctx (the testbench
 // expects the frame's later requests to complete with DROP) but never driven to mem.
 class fv_mem_ut_sch;
@@ -82,7 +82,7 @@ class fv_mem_ut_sch;
     if (tagv) begin
       n_tagged++;
       if (ctx.auto_abort && !ctx.abort[tag] && abort_due[tag] == 0)
-        abort_due[tag] = ctx.core_cycle + longint'($urandom_range(6, 1));
+        abort_due[tag] = ctx.core_cycle + longint'($urandom_range(ctx.abort_delay_max, 1));
     end else n_untagged++;
   endfunction
 
@@ -131,6 +131,12 @@ class fv_mem_ut_sch;
     end
     vif.err_ready <= ($urandom_range(99) < ctx.err_ready_pct);
     drive_regs();
+  endfunction
+
+  // An abort decided on a report and not yet applied
+  function bit abort_pending();
+    foreach (abort_due[t]) if (abort_due[t] != 0) return 1'b1;
+    return 1'b0;
   endfunction
 
   function void clear_reports();

@@ -195,7 +195,13 @@ class fv_mem_ut_test;
         n            = 0;
       end
     end
-    wait_core(40);  // reports and the idle flag settle
+    // Reports still pending leave (the stream always ready now), the scheduler model's aborts
+    // that follow them are applied, and the idle flag settles.
+    ctx.err_ready_pct = 100;
+    wait_core(40);
+    n = 0;
+    while (n++ < 1000 && env.sch.abort_pending()) wait_core(1);
+    wait_core(4);
   endtask
 
   task automatic end_phase(string phase);
@@ -418,8 +424,10 @@ class fv_mem_ut_test;
     ctx.untagged_pct    = 50;
     ctx.untagged_ch     = '{x};
     ctx.auto_abort      = 1'b1;
-    // Reports wait: errors of several clients and both frames arrive while one is pending.
+    // Reports wait, and the aborts follow them late: errors of several clients and both frames
+    // arrive while a report is pending and after it, before the frame is aborted.
     ctx.err_ready_pct   = 3;
+    ctx.abort_delay_max = 400;
     foreach (ctx.rd_quota[p]) ctx.rd_quota[p] = 100;
     foreach (ctx.wr_quota[p]) ctx.wr_quota[p] = 60;
     // Error pages ErrPage0 + 0..2 SLVERR and + 3..4 DECERR for whole bursts (reads and
