@@ -22,8 +22,8 @@ configurations and passes the designer's smoke simulations (below). The NAL pack
 slice-table writer around the three earlier blocks ``fv_nal_hdr``, ``fv_nal_ep`` and
 ``fv_nal_ring``; it is lint-clean (Verilator -Wall, slang) in both configurations, Yosys
 read_slang elaborates it without latch, loop or driver error, and it passes smoke simulations
-run in a private build folder (`NAL packer`_). It is not yet connected at the top level. One
-limit is open: the slice-state save and restore of the context record's PK_* fields is not
+run in a private build folder (`NAL packer`_); it is connected at the top level
+(rtl/top/fv_venc_pipe.v) and moves one memory beat per cycle end to end. One limit is open: the slice-state save and restore of the context record's PK_* fields is not
 built (ring space is reserved per slice instead, `NAL packer`_, admission). Unit tests in
 ``make test``: ``fv_vlc_res`` (residual coder), ``fv_vlc`` (the whole coder), ``fv_vlc_pack``
 (bit packer and staging writer with fv_nal_ep and fv_nal_ring), ``fv_vlc_pack_hdr`` (the same
@@ -330,11 +330,12 @@ row staging and joining), the slot, ring and slice-table layouts those of doc/fo
                       |  header requests        | join jobs            | ring slice start
                       v                         v                      |
                    fv_nal_hdr             fv_nal_join <-- STGR reads   |
-                      |  pairs                  |  pairs               |
+                      |  pairs                  |  fields (up to a beat)
                       +----------> mux <--------+                      |
-                                    |  (code, length, align, first, last)
+                                    |  (left-aligned field, length, align, first, last)
                                     v                                  v
-                   fv_nal_bpk (bytes) -> fv_nal_ep (start codes, 0x03) -> fv_nal_ring -> BSW
+                   fv_nal_bpk (NAL unit beats) -> fv_nal_ep (start codes, 0x03, ring-aligned
+                   beats) -> fv_nal_ring (two-bank burst buffer) -> BSW
                                                                        | slice report
                                                                        v
                                             fv_nal_stab: slice-table record (BSW), nal_sch_sdn
@@ -347,19 +348,22 @@ row staging and joining), the slot, ring and slice-table layouts those of doc/fo
      - Lines
      - Function
    * - ``fv_nal``
-     - 623
-     - packer top: the blocks below, pair-source multiplexer, NAL-unit and byte counts of the
-       ring slice, client BSW multiplexer (ring bursts, slice-table record), record packing
+     - 643
+     - packer top: the blocks below, pair-source multiplexer (header pairs left aligned),
+       NAL-unit and byte counts of the ring slice, client BSW multiplexer (ring bursts,
+       slice-table record), record packing
    * - ``fv_nal_seq``
      - 826
      - row queue, channel choice, admission, slice sequencer, join jobs, slot release, stall
        events, per-channel slot counter (STG_RD), slice index (SLICE_IDX) and ring offset
    * - ``fv_nal_join``
-     - 457
-     - STGR reads of the I_PCM point table and the body, body chunks, inserted codes
+     - 466
+     - STGR reads of the I_PCM point table and the body, body chunks of up to a beat,
+       inserted codes
    * - ``fv_nal_bpk``
-     - 126
-     - pairs to NAL unit bytes, byte alignment, first and last marks
+     - 131
+     - fields to NAL unit beats (funnel shifter at the running bit offset), byte alignment,
+       first and last marks
    * - ``fv_nal_stab``
      - 164
      - slice-table record write, slice-done record, direct reports of discarded run ends
@@ -367,12 +371,13 @@ row staging and joining), the slot, ring and slice-table layouts those of doc/fo
      - 365
      - SPS, PPS and slice header as (code, length) pairs, one syntax element per cycle
    * - ``fv_nal_ep``
-     - 89
-     - start codes and emulation prevention, one output byte per cycle
+     - 402
+     - start codes and emulation prevention on a whole beat per cycle (prefix network),
+       realignment into ring-aligned output beats
    * - ``fv_nal_ring``
-     - 294
-     - ring writer: 256-byte block bursts, wraparound, free-space check against RD_PTR, slice
-       report after the last write response
+     - 326
+     - ring writer: 256-byte block bursts from a two-bank burst buffer RAM, wraparound,
+       free-space check against RD_PTR, slice report after the last write response
 
 Line counts include headers, port lists, declarations and comments; fv_nal_seq has about 370
 lines of logic, the others less.
@@ -476,34 +481,81 @@ encoder), then the read plan: ceil(4 PCMN / beat) beats of the I_PCM point table
 offset 32, then ceil(NBITS / 8 / beat) beats of the body, in bursts of at most 32 beats that
 never cross 4 KB, all requested at once (mem holds a request until its return buffer has room
 for the burst). Table beats go into an fv_ram_1r1w of ceil(PCMCAP / entries per beat) words
-(64 x 128 bits multi-camera, 12 x 64 bits sensor-node); body beats into one beat register. The
-walk keeps the body bit position and the bits to the next segment end; each segment end takes
-four steps (table read, candidate registers, minimum, distance): the next I_PCM point, the
-carrier's QPDP or NBITS. In the body, one chunk per cycle: the bits from the position to the
-end of its byte or to the segment end (at most 8), right aligned. At a QPDP end the se(dqp)
-pair, at an I_PCM point an align pair (length 0, pad to the byte boundary). ``jn_free`` pulses
-when every beat of the row has been received; ``jn_err`` when a beat returned an error (the
-slice is then dropped).
+(64 x 128 bits multi-camera, 12 x 64 bits sensor-node); body beats into one beat register,
+refilled in the cycle its last bits leave. The body starts on a beat boundary (the slot is
+256-byte aligned, the body offset a multiple of 16). The walk keeps the body bit position and
+the bits to the next segment end; each segment end takes four steps (table read, candidate
+registers, minimum, distance): the next I_PCM point, the carrier's QPDP or NBITS. In the body,
+one chunk per cycle: the bits from the position to the end of its beat or to the segment end
+(1 to DATA_W bits), left aligned (the beat in stream order, slot byte 0 first and each byte
+MSB first, shifted left by the bit offset in the beat), so a stretch without segment ends goes
+out at a beat per cycle and a segment end inside a beat costs one extra chunk. Every field is
+left aligned in DATA_W bits (bit DATA_W - 1 first) with a length of 0 to DATA_W: ue(lead) and
+se(dqp) codes are aligned in their set-up step (shift by 31 - 2 n of the 2 n + 1-bit code). At
+a QPDP end the se(dqp) field, at an I_PCM point an align field (length 0, pad to the byte
+boundary). ``jn_free`` pulses when every beat of the row has been received; ``jn_err`` when a
+beat returned an error (the slice is then dropped).
 
 fv_nal_bpk
 ~~~~~~~~~~
 
-Stage A left-aligns the pair's code (shift by 32 - length); stage B places it after the fill of
-a 48-bit buffer (shift by at most 16) while one byte leaves per cycle into the output register.
-A pair is taken when the fill after the leaving byte is at most 16 bits; a pair marked first
-(a NAL unit header) only when the buffer is empty, and the next byte out is marked first; the
-byte that empties the buffer after a pair marked last is marked last. An align pair rounds the
-fill up to a multiple of 8 (the buffer bits beyond the fill are cleared on every placement).
-Since the slice header and the slice data share the buffer, the I_PCM alignment is taken from
-the real bit position of the RBSP.
+The header generator's pairs (right aligned, at most 32 bits) are left aligned in fv_nal
+(shift by 32 - length) on their way in; the joiner's fields already are. Stage A registers the
+field with the bits past its length cleared; stage B is a funnel shifter: it places the field
+after the fill of a 2 DATA_W-bit buffer (shift by 0 to DATA_W) while one beat of DATA_W bits
+leaves per cycle into the output register (bytes in stream order, the first in the top byte,
+with its byte count). A field is taken when the fill after the leaving beat is at most DATA_W
+bits; a field marked first (a NAL unit header) only when the buffer is empty, so every NAL unit
+starts a beat, and that beat is marked first; after a field marked last the buffer's remaining
+bytes leave as the NAL unit's last beat (full or partial, marked last), and no field is taken
+before it has left. An align field rounds the fill up to a multiple of 8 (the buffer bits beyond
+the fill are cleared on every placement). Since the slice header and the slice data share the
+buffer, the I_PCM alignment is taken from the real bit position of the RBSP; a row's first
+field is placed at the bit offset where the previous row's last field ended, so the join needs
+no byte alignment of the rows (the skip-run merge, the carrier's mb_qp_delta and the I_PCM
+alignment are fields like any other).
 
 Bytes into the ring writer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-fv_nal_ep inserts start codes and 0x03 bytes on the byte stream (its zero count runs across
-row joins and needs no save, since slices are never suspended); fv_nal_ring takes them with
-the last byte of the ring slice marked (``ep_out_last`` of its last NAL unit, counted in
-fv_nal). fv_nal counts the slice's bytes at that point (slice-table LEN).
+fv_nal_ep works on the NAL unit beats of fv_nal_bpk, a whole beat per cycle, in seven
+registered stages:
+
+- S1 input register. Each byte position i is a map of the zero count z (0, 1 or 2 zero bytes
+  emitted before it inside the NAL unit) to the count after it: a 0x00 byte maps 0 to 1, 1 to 2
+  and 2 to 1 (at 2 it gets a 0x03 first), any other byte maps every count to 0, a position past
+  the beat's byte count is the identity. A byte at most 0x03 gets a 0x03 before it when the
+  count before it is 2.
+- S2, S3: the inclusive prefix compositions of the maps (bytes 0..i), a Kogge-Stone network
+  of distances 1 and 2 (before S2) and 4 and 8 (before S3); a composition is three 3:1
+  selections of 2 bits.
+- S4: the count carried in (0 at a beat marked first, the start code restarts it; else the
+  count after the previous beat) through each prefix gives the count before every byte, hence
+  the insertion flags; the count carried out is the full prefix applied to the count carried in
+  (one 3:1 selection, the only loop of the unit). The count therefore runs across beats, row
+  joins and the ring wrap, which the unit never sees.
+- S5: each byte's position in the expanded beat, i + 4 (start code, at a beat marked first) +
+  the insertions at or before it, a prefix sum (distances 1, 2, 4, 8, 4-bit adds); the expanded
+  byte count.
+- S6: the expanded beat (at most DATA_W / 8 + DATA_W / 16 + 4 bytes): the start code
+  00 00 00 01 in front of a beat marked first, each byte at its position and its 0x03 one
+  before it, every expanded byte an AND-OR over the beat's bytes.
+- S7: a byte funnel of three beats packs the expanded beats into output beats aligned to the
+  ring: at the ring slice start (``ep_arm_*``, with the byte lane of the channel's W from
+  fv_nal_ring) the funnel holds as many placeholder bytes as the lane, so output byte j of a
+  beat goes to lane j and the first beat's leading strobes are low. An expanded beat is taken
+  when the funnel's fill plus its count is at most three beats (without counting the beat
+  leaving, so the condition is from registers only); a beat leaves whenever the funnel holds a
+  full one, and after the ring slice's last input beat (marked ``ep_in_send`` by fv_nal's count
+  of NAL units) the rest leaves as the slice's last output beat.
+
+The pipeline moves as a whole whenever S7 takes its expanded beat or S6 is empty, so
+``ep_in_ready`` depends on registers only. fv_nal counts the slice's bytes from the output
+beats' byte counts (slice-table LEN). fv_nal_ring writes each beat into the bank of its
+256-byte block (word {bank, beat index}, strobes beside the data) of an fv_ram_1r1w of two
+blocks; a bank is closed at its block end or the slice's last beat and issued as one burst
+while the other bank fills; its beats are read one cycle ahead of the beat channel, the RAM's
+output register holding the beat until it is taken.
 
 Slice done and slice table
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -540,28 +592,42 @@ fv_ec_chk checks that every RUN_LAST MB is a ROW_LAST MB.
 Throughput and latency
 ~~~~~~~~~~~~~~~~~~~~~~
 
-One byte per cycle into fv_nal_ring (fv_nal_ep's rate), one chunk of at most 8 body bits per
-cycle, so about one input byte per cycle on byte-aligned stretches and up to three chunks per
-byte across segment ends; fv_nal_ring holds its input k + 2 cycles per burst of k beats. Per
-slice, from the choice: about 9 cycles to admission, 20 cycles per header (SPS, PPS, slice),
+One memory beat per cycle end to end (16 bytes multi-camera, 8 sensor-node): one body chunk
+of up to a beat per cycle in fv_nal_join (one more per segment end inside a beat: an I_PCM
+point, the carrier's mb_qp_delta), one beat per cycle out of fv_nal_bpk, through fv_nal_ep (the
+emulation-prevention bytes and start codes widen a beat; the funnel holds the input for a cycle
+when they pile up beyond three beats) and into fv_nal_ring, whose two banks let one block's
+burst go out while the next fills (the request of a burst overlaps the previous burst's beats).
+Per slice, from the choice: about 9 cycles to admission, 20 cycles per header (SPS, PPS, slice),
 then per row 7 cycles of record read and job issue plus the first STGR read latency (fv_nal_join
 takes a row's job, and starts its reads, only after the previous row's last chunk, so the read
-latency is not hidden); the slice report follows the last ring write response and, with a
-record, one more write round trip, and the next slice starts only after it.
-These are the RTL structure's figures; the requirement's 2,500-cycle slice-done latency is
-not measured yet (it needs the top-level performance tests).
+latency is not hidden), 4 cycles per segment end; fv_nal_ep adds 7 cycles and fv_nal_ring a
+block's beats before its burst; the slice report follows the last ring write response and,
+with a record, one more write round trip, and the next slice starts only after it.
 
 Timing
 ~~~~~~
 
 Designed for one 32-bit add per stage: the admission steps (one add or compare each, 30-bit),
-the slot multiply (4 x 20) and first_mb multiply (8 x 9) in their own steps, fv_nal_join's
-chunk path (a 23-bit compare of the bits left, a 16:1 byte multiplexer and an 8-bit shift)
-and its 23-bit walk add, fv_nal_bpk's placement (6-bit subtract, 48-bit shift by up to 16).
-Unit synthesis of the packer (``make synth SYNTH_TOP=fv_nal SYNTH_F=rtl/ec/nal.f
-SYNTH_SDC=syn/fv_unit.sdc``, multi-camera parameters, 2 ns clock, quarter-period input and
-output delays): 36,551 cells, worst setup slack +162.7 ps at the slow corner before placement
-(data paths only; the worst path ends at a BSW request output).
+the slot multiply (4 x 20) and first_mb multiply (8 x 9) in their own steps. The beat path:
+
+- fv_nal_join's chunk: a 23-bit compare of the bits left with the bits to the beat end, the
+  left shift of the beat by its bit offset (0 to DATA_W - 1, a log-depth shifter of
+  DATA_W bits) and its 23-bit walk add.
+- fv_nal_bpk's placement: a 9-bit subtract (fill after the leaving beat), the funnel shift of
+  the field by 0 to DATA_W into 2 DATA_W bits, the mask and OR; its input ready depends on the
+  registered ``ep_in_ready`` only.
+- fv_nal_ep: two composition levels per stage (S2, S3), the count's 3:1 selection and the
+  insertion flags (S4), four levels of 4-bit adds (S5), the 16:1 AND-OR scatter (S6), the
+  funnel's byte shift by 0 to 47 bytes with its 7-bit compare (S7). No stage ripples across the
+  beat's bytes.
+- fv_nal_ring: the 28-bit offset add and compare per beat, the free-space subtract and compare
+  of a closed bank, the burst buffer RAM's read one cycle ahead.
+
+Unit synthesis (``make synth SYNTH_TOP=fv_nal SYNTH_F=rtl/ec/nal.f SYNTH_SDC=syn/fv_unit.sdc``,
+multi-camera parameters, 2 ns clock, quarter-period input and output delays): not run on the
+beat-wide packer yet. The figure of the byte-wide packer (36,551 cells, worst setup slack
++162.7 ps) no longer applies.
 
 Verification of the packer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -586,11 +652,14 @@ RWF_OVF path and DECERR (SLVERR only).
 
 Before these tests, the designer's bench in a private build folder ran the same kind of
 traffic (12 seeds per configuration); its abort runs failed until ``ring_drop`` was added to
-fv_nal_ring, after which they passed.
+fv_nal_ring, after which they passed. The beat-wide fv_nal_join, fv_nal_bpk, fv_nal_ep and
+fv_nal_ring are checked by these unit tests (in their whole path, with fv_nal_chk bound) and
+by ``fv_vlc_pack`` and ``fv_vlc_pack_hdr``, which feed fv_nal_ep one-byte beats (one NAL unit
+per ring slice) into fv_nal_ring; there is no separate bench of each of them.
 
 Bound checker ``dv/assert/ec/fv_nal_chk.sv`` (bound to every fv_nal by
 ``dv/assert/ec/fv_nal_bind.sv``): stream stability of the slice-done record, the STGR and BSW
-requests and beats, the join jobs, header requests, both pair sources, the byte streams and
+requests and beats, the join jobs, header requests, both field sources, the beat streams and
 the ring slice start; the row stream always ready, each record for a slot not held, each
 release of a held slot; pair lengths; the pair source leaving fv_nal_hdr only when it holds no
 pair; no more read beats than requested; write beats after their request, w_last on the
@@ -607,9 +676,10 @@ Verification
 
 Run by the designer in a private build folder (not part of the project): fv_nal_hdr against a
 C++ model of the three syntax structures (3,000 random requests: cropping, all frame types,
-IDR, deblocking idc 0..2, negative offsets, output back-pressure); fv_nal_ep against a model of
-the insertion rule (300 NAL units rich in zero bytes, back-pressure on both sides);
-fv_nal_ring with 128-bit beats against a ring model (300 slices on three channels with rings of
+IDR, deblocking idc 0..2, negative offsets, output back-pressure); the earlier byte-wide
+fv_nal_ep against a model of the insertion rule (300 NAL units rich in zero bytes,
+back-pressure on both sides); the earlier byte-input fv_nal_ring with 128-bit beats against a
+ring model (300 slices on three channels with rings of
 512, 768 and 1,280 bytes, a software reader that checks every published byte and moves
 RD_PTR, fast and slow readers so that bursts wait for space, random write-response delays;
 burst alignment, 256-byte rule, strobes, w_last and WPTR checked); a C++

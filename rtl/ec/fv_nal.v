@@ -5,12 +5,12 @@
 //   them into the channel's bitstream ring; then the slice-table record, the slice-done
 //   report and the slot releases. Slices are admitted against ring space, so a full ring
 //   stalls only its own channel. Structure: fv_nal_seq (row queues, choice, admission, slice
-//   order) -> fv_nal_hdr / fv_nal_join (pairs) -> fv_nal_bpk (bytes) -> fv_nal_ep ->
-//   fv_nal_ring (client BSW) -> fv_nal_stab (slice table on BSW, nal_sch_sdn).
+//   order) -> fv_nal_hdr / fv_nal_join (fields) -> fv_nal_bpk (NAL unit beats) -> fv_nal_ep
+//   (ring-aligned beats) -> fv_nal_ring (client BSW) -> fv_nal_stab (slice table, sdn).
 // Latency: row record to the first pair of its slice about 15 cycles plus the staging read
 //   latency; last byte to the slice-done record: the ring's last write response, then the
 //   record's write response.
-// Throughput: one byte per cycle into the ring writer.
+// Throughput: one memory beat per cycle from the staging reads to the ring writes.
 // Handshakes: valid/ready on vlc_nal_row (always ready), nal_sch_sdn, clients STGR (reads) and
 //   BSW (writes, beats after their request); events nal_sch_free, nal_sch_stall.
 module fv_nal #(
@@ -189,21 +189,26 @@ module fv_nal #(
   wire                     hdr_out_last;
   wire                     jp_valid;
   wire                     jp_ready;
-  wire [             31:0] jp_code;
-  wire [              5:0] jp_len;
+  wire [FV_MEM_DATA_W-1:0] jp_code;
+  wire [              7:0] jp_len;
   wire                     jp_align;
   wire                     jp_last;
   wire                     bpk_in_ready;
-  // Bytes
+  wire [             31:0] hdr_left;  // header pair, left aligned
+  // Beats
   wire                     bpk_out_valid;
   wire                     bpk_out_ready;
-  wire [              7:0] bpk_out_byte;
+  wire [FV_MEM_DATA_W-1:0] bpk_out_data;
+  wire [              4:0] bpk_out_nb;
   wire                     bpk_out_first;
   wire                     bpk_out_last;
   wire                     ep_out_valid;
   wire                     ep_out_ready;
-  wire [              7:0] ep_out_byte;
+  wire [FV_MEM_DATA_W-1:0] ep_out_data;
+  wire [FV_MEM_STRB_W-1:0] ep_out_strb;
+  wire [              4:0] ep_out_nb;
   wire                     ep_out_last;
+  wire [              3:0] ring_st_lane;
   // Ring writer
   wire                     ring_st_valid;
   wire                     ring_st_ready;
@@ -433,51 +438,44 @@ module fv_nal #(
   );
 
   assign stgr_mem_ar_data[FV_MRQ_ADDR_LSB+:FV_MRQ_ADDR_W] = stgr_addr;
-  assign stgr_mem_ar_data[FV_MRQ_LEN_LSB+:FV_MRQ_LEN_W]   = stgr_len;
-  assign stgr_mem_ar_data[FV_MRQ_CH_LSB+:FV_MRQ_CH_W]     = stgr_ch;
-  assign stgr_mem_ar_data[FV_MRQ_TAG_LSB+:FV_MRQ_TAG_W]   = stgr_tag;
+  assign stgr_mem_ar_data[FV_MRQ_LEN_LSB+:FV_MRQ_LEN_W] = stgr_len;
+  assign stgr_mem_ar_data[FV_MRQ_CH_LSB+:FV_MRQ_CH_W] = stgr_ch;
+  assign stgr_mem_ar_data[FV_MRQ_TAG_LSB+:FV_MRQ_TAG_W] = stgr_tag;
   assign stgr_mem_ar_data[FV_MRQ_TAGV_LSB+:FV_MRQ_TAGV_W] = 1'b1;
-  assign stgr_mem_ar_data[FV_MRQ_CLI_LSB+:FV_MRQ_CLI_W]   = FV_CLI_STGR;
+  assign stgr_mem_ar_data[FV_MRQ_CLI_LSB+:FV_MRQ_CLI_W] = FV_CLI_STGR;
 
   // Pair source: the header generator during the slice's header, then the joiner
-  assign hdr_out_ready                                    = ph_hdr && bpk_in_ready;
-  assign jp_ready                                         = !ph_hdr && bpk_in_ready;
+  assign hdr_out_ready = ph_hdr && bpk_in_ready;
+  assign jp_ready = !ph_hdr && bpk_in_ready;
 
-  fv_nal_bpk u_bpk (
+  // Header pairs (0..32 bits, right aligned) left aligned for the bit packer
+  assign hdr_left = (hdr_out_len == 6'd0) ? 32'd0 : (hdr_out_code << (6'd32 - hdr_out_len));
+
+  fv_nal_bpk #(
+    .DATA_W(FV_MEM_DATA_W)
+  ) u_bpk (
     .clk          (clk),
     .rst_n        (rst_n),
     .bpk_in_valid (ph_hdr ? hdr_out_valid : jp_valid),
     .bpk_in_ready (bpk_in_ready),
-    .bpk_in_code  (ph_hdr ? hdr_out_code : jp_code),
-    .bpk_in_len   (ph_hdr ? hdr_out_len : jp_len),
+    .bpk_in_code  (ph_hdr ? {hdr_left, {(FV_MEM_DATA_W - 32) {1'b0}}} : jp_code),
+    .bpk_in_len   (ph_hdr ? {2'd0, hdr_out_len} : jp_len),
     .bpk_in_align (!ph_hdr && jp_align),
     .bpk_in_first (ph_hdr && hdr_out_first),
     .bpk_in_last  (ph_hdr ? hdr_out_last : jp_last),
     .bpk_out_valid(bpk_out_valid),
     .bpk_out_ready(bpk_out_ready),
-    .bpk_out_byte (bpk_out_byte),
+    .bpk_out_data (bpk_out_data),
+    .bpk_out_nb   (bpk_out_nb),
     .bpk_out_first(bpk_out_first),
     .bpk_out_last (bpk_out_last)
-  );
-
-  fv_nal_ep u_ep (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .ep_in_valid (bpk_out_valid),
-    .ep_in_ready (bpk_out_ready),
-    .ep_in_byte  (bpk_out_byte),
-    .ep_in_first (bpk_out_first),
-    .ep_in_last  (bpk_out_last),
-    .ep_out_valid(ep_out_valid),
-    .ep_out_ready(ep_out_ready),
-    .ep_out_byte (ep_out_byte),
-    .ep_out_last (ep_out_last)
   );
 
   // NAL units left in the ring slice (SPS, PPS, slice), bytes of the ring slice
   reg  [ 1:0] nal_left;
   reg  [31:0] sl_len;
   reg         bsw_err;  // a ring write of the slice returned an error response
+  wire        bt_take = bpk_out_valid && bpk_out_ready;
   wire        by_take = ep_out_valid && ep_out_ready;
   wire        st_take = ring_st_valid && ring_st_ready;
 
@@ -487,7 +485,7 @@ module fv_nal #(
       bsw_err  <= 1'b0;
     end else begin
       if (st_take) nal_left <= ring_st_sps ? 2'd3 : 2'd1;
-      else if (by_take && ep_out_last) nal_left <= nal_left - 2'd1;
+      else if (bt_take && bpk_out_last) nal_left <= nal_left - 2'd1;
       if (st_take) bsw_err <= 1'b0;
       else if (mem_bsw_b_valid && !st_own && (mem_bsw_b_resp != FV_MRSP_OKAY)) bsw_err <= 1'b1;
     end
@@ -495,8 +493,31 @@ module fv_nal #(
 
   always @(posedge clk) begin
     if (st_take) sl_len <= 32'd0;
-    else if (by_take) sl_len <= sl_len + 32'd1;
+    else if (by_take) sl_len <= sl_len + {27'd0, ep_out_nb};
   end
+
+  // Emulation prevention, armed with the ring lane of the slice's first byte (the previous
+  // slice has left the packer when the sequencer offers a ring slice start)
+  fv_nal_ep #(
+    .DATA_W(FV_MEM_DATA_W)
+  ) u_ep (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .ep_arm_valid(st_take),
+    .ep_arm_lane (ring_st_lane),
+    .ep_in_valid (bpk_out_valid),
+    .ep_in_ready (bpk_out_ready),
+    .ep_in_data  (bpk_out_data),
+    .ep_in_nb    (bpk_out_nb),
+    .ep_in_first (bpk_out_first),
+    .ep_in_send  (bpk_out_last && (nal_left == 2'd1)),
+    .ep_out_valid(ep_out_valid),
+    .ep_out_ready(ep_out_ready),
+    .ep_out_data (ep_out_data),
+    .ep_out_strb (ep_out_strb),
+    .ep_out_nb   (ep_out_nb),
+    .ep_out_last (ep_out_last)
+  );
 
   fv_nal_ring #(
     .NUM_CH(NUM_CH),
@@ -516,10 +537,13 @@ module fv_nal #(
     .ring_st_ftag    (ring_st_ftag),
     .ring_st_base    (ring_st_base),
     .ring_st_size    (ring_st_size),
+    .ring_st_lane    (ring_st_lane),
     .ring_in_valid   (ep_out_valid),
     .ring_in_ready   (ep_out_ready),
-    .ring_in_byte    (ep_out_byte),
-    .ring_in_last    (ep_out_last && (nal_left == 2'd1)),
+    .ring_in_data    (ep_out_data),
+    .ring_in_strb    (ep_out_strb),
+    .ring_in_nb      (ep_out_nb),
+    .ring_in_last    (ep_out_last),
     .ring_drop       (seq_drop || bsw_err),
     .ring_aw_valid   (ring_aw_valid),
     .ring_aw_ready   (bsw_mem_aw_ready && !st_own),

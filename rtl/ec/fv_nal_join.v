@@ -1,13 +1,13 @@
 // fv_nal_join: row joiner of the NAL packer (doc/formats.rst, row staging slots: joining rows).
 // Function: per row job, reads the slot's I_PCM point table and body through client STGR and
-//   emits the row's part of slice_data() as (code, length) pairs: ue(lead) when asked, the
-//   body bits in chunks of at most 8 (never across a byte of the slot nor a segment end), at
-//   QPD_POS se(dqp), at each PCM_POS an align pair; a slice-end job emits ue(lead) when asked
-//   and rbsp_slice_trailing_bits (stop bit with align and last).
+//   emits the row's part of slice_data() as left-aligned fields of up to DATA_W bits:
+//   ue(lead) when asked, the body bits in chunks of up to a beat (never across a beat of the
+//   slot nor a segment end), at QPD_POS se(dqp), at each PCM_POS an align field; a slice-end
+//   job emits ue(lead) when asked and rbsp_slice_trailing_bits (stop bit with align and last).
 // Events: jn_free when every beat of the row has been received (the slot may be reused),
 //   jn_err when a beat returned an error response.
 // Latency: a job starts 3 cycles after it is taken; each segment end costs 4 cycles; body
-//   chunks go out at one per cycle. Reads: table then body, bursts of at most 32 beats, never
+//   chunks go out at one per cycle, a beat per cycle on a stretch without segment ends. Reads: table then body, bursts of at most 32 beats, never
 //   across 4 KB; all bursts are requested at once (mem holds them until its return buffer has
 //   room), beats are taken when the chunk logic needs them.
 // Handshakes: valid/ready on jb_* (taken when idle), STGR ar and r, jp_*; outputs from
@@ -56,8 +56,8 @@ module fv_nal_join #(
   // Pairs
   output reg               jp_valid,       // pair offered
   input  wire              jp_ready,       // pair taken
-  output reg  [      31:0] jp_code,        // code, right aligned
-  output reg  [       5:0] jp_len,         // length 0..32
+  output reg  [DATA_W-1:0] jp_code,        // field, left aligned (bit DATA_W-1 first)
+  output reg  [       7:0] jp_len,         // length 0..DATA_W
   output reg               jp_align,       // pad to the byte boundary after the code
   output reg               jp_last         // last pair of the NAL unit
 );
@@ -123,9 +123,9 @@ module fv_nal_join #(
   // Codes
   reg  [       15:0] lead_v1;  // lead + 1
   reg  [       15:0] qpd_v1;  // se codeNum + 1
-  reg  [       31:0] lead_code;
+  reg  [ DATA_W-1:0] lead_code;  // left aligned
   reg  [        5:0] lead_len;
-  reg  [       31:0] qpd_code;
+  reg  [ DATA_W-1:0] qpd_code;  // left aligned
   reg  [        5:0] qpd_len;
   // Segment walk
   reg  [ BITS_W-1:0] pos;  // next body bit
@@ -160,19 +160,24 @@ module fv_nal_join #(
   // ---------------------------------------------------------------------------------------
   // Job sequencing
   // ---------------------------------------------------------------------------------------
-  wire       jb_take = jb_valid && jb_ready;
-  wire       ev_hit = (st == J_BODY) && (rem == {BITS_W{1'b0}});
-  wire       ev_go = ev_hit && out_free;  // segment-end action this cycle
-  wire [2:0] bi = pos[2:0];
-  wire [3:0] avail = 4'd8 - {1'b0, bi};
-  wire       rem_small = (rem[BITS_W-1:4] == {(BITS_W - 4) {1'b0}}) && (rem[3:0] < avail);
-  wire [3:0] lenc = rem_small ? rem[3:0] : avail;
-  wire       chunk = (st == J_BODY) && !ev_hit && bvalid && out_free;
-  wire [7:0] cbyte = bbuf[{pos[3+BSH-1:3], 3'd0}+:8];
-  wire [7:0] cbyte_l = cbyte << bi;
-  wire [7:0] ccode = cbyte_l >> (4'd8 - lenc);
-  wire       beat_end = (pos[3+BSH-1:3] == {BSH{1'b1}}) && (({1'b0, bi} + lenc) == 4'd8);
-  wire       pop = (chunk && beat_end) || (ev_go && (ev_kind == EV_END) && bvalid);
+  wire jb_take = jb_valid && jb_ready;
+  wire ev_hit = (st == J_BODY) && (rem == {BITS_W{1'b0}});
+  wire ev_go = ev_hit && out_free;  // segment-end action this cycle
+  // A chunk: the bits from pos to the end of its beat or to the segment end, left aligned
+  localparam [8:0] BEAT_BITS = DATA_W[8:0];
+  wire [BSH+2:0] off = pos[BSH+2:0];  // bit offset in the beat
+  wire [8:0] avail = BEAT_BITS - {{(6 - BSH) {1'b0}}, off};  // 1..DATA_W
+  wire rem_small = (rem[BITS_W-1:8] == {(BITS_W - 8) {1'b0}}) && ({1'b0, rem[7:0]} < avail);
+  wire [8:0] lenc = rem_small ? {1'b0, rem[7:0]} : avail;
+  wire chunk = (st == J_BODY) && !ev_hit && bvalid && out_free;
+  reg [DATA_W-1:0] sbeat;  // the body beat in stream order (slot byte 0 first)
+  integer sb;
+  always @(*) begin
+    for (sb = 0; sb < BEAT_B; sb = sb + 1) sbeat[DATA_W-1-8*sb-:8] = bbuf[8*sb+:8];
+  end
+  wire [DATA_W-1:0] ccode = sbeat << off;
+  wire              beat_end = !rem_small;
+  wire              pop = (chunk && beat_end) || (ev_go && (ev_kind == EV_END) && bvalid);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -226,15 +231,19 @@ module fv_nal_join #(
     end
   end
 
+  // Left alignment of a (2 n + 1)-bit code: shift by 31 - 2 n
+  wire [31:0] lead_l32 = {16'd0, lead_v1} << (5'd31 - {lead_n, 1'b0});
+  wire [31:0] qpd_l32 = {16'd0, qpd_v1} << (5'd31 - {qpd_n, 1'b0});
+
   always @(posedge clk) begin
     if (st == J_PREP) begin
       lead_v1 <= {1'b0, j_lead_v} + 16'd1;
       qpd_v1  <= {9'd0, se_k} + 16'd1;
     end
     if (st == J_PREP2) begin
-      lead_code <= {16'd0, lead_v1};
+      lead_code <= {lead_l32, {(DATA_W - 32) {1'b0}}};
       lead_len  <= {1'b0, lead_n, 1'b1};
-      qpd_code  <= {16'd0, qpd_v1};
+      qpd_code  <= {qpd_l32, {(DATA_W - 32) {1'b0}}};
       qpd_len   <= {1'b0, qpd_n, 1'b1};
     end
   end
@@ -291,8 +300,8 @@ module fv_nal_join #(
     end
     if (st == J_EV3) rem <= ev_pos - pos;
     if (chunk) begin
-      pos <= pos + {{(BITS_W - 4) {1'b0}}, lenc};
-      rem <= rem - {{(BITS_W - 4) {1'b0}}, lenc};
+      pos <= pos + {{(BITS_W - 9) {1'b0}}, lenc};
+      rem <= rem - {{(BITS_W - 9) {1'b0}}, lenc};
     end
     if (ev_go && (ev_kind == EV_PCM)) pcmi <= pcmi + 1'b1;
     if (ev_go && (ev_kind == EV_QPD)) qpd_done <= 1'b1;
@@ -313,22 +322,22 @@ module fv_nal_join #(
       jp_last  <= 1'b0;
       if (st == J_LEAD) begin
         jp_code <= lead_code;
-        jp_len  <= lead_len;
+        jp_len  <= {2'd0, lead_len};
       end else if (st == J_TRAIL) begin
-        jp_code  <= 32'd1;
-        jp_len   <= 6'd1;
+        jp_code  <= {1'b1, {(DATA_W - 1) {1'b0}}};
+        jp_len   <= 8'd1;
         jp_align <= 1'b1;
         jp_last  <= 1'b1;
       end else if (ev_hit && (ev_kind == EV_QPD)) begin
         jp_code <= qpd_code;
-        jp_len  <= qpd_len;
+        jp_len  <= {2'd0, qpd_len};
       end else if (ev_hit) begin
-        jp_code  <= 32'd0;
-        jp_len   <= 6'd0;
+        jp_code  <= {DATA_W{1'b0}};
+        jp_len   <= 8'd0;
         jp_align <= 1'b1;
       end else begin
-        jp_code <= {24'd0, ccode};
-        jp_len  <= {2'd0, lenc};
+        jp_code <= ccode;
+        jp_len  <= lenc[7:0];
       end
     end
   end

@@ -63,16 +63,20 @@ module fv_nal_chk #(
   input logic [             5:0] hdr_out_len,
   input logic                    jp_valid,
   input logic                    jp_ready,
-  input logic [            31:0] jp_code,
-  input logic [             5:0] jp_len,
+  input logic [      DATA_W-1:0] jp_code,
+  input logic [             7:0] jp_len,
   input logic                    jp_align,
   input logic                    jp_last,
   input logic                    bpk_out_valid,
   input logic                    bpk_out_ready,
-  input logic [             7:0] bpk_out_byte,
+  input logic [      DATA_W-1:0] bpk_out_data,
+  input logic [             4:0] bpk_out_nb,
+  input logic                    bpk_out_last,
   input logic                    ep_out_valid,
   input logic                    ep_out_ready,
-  input logic [             7:0] ep_out_byte,
+  input logic [      DATA_W-1:0] ep_out_data,
+  input logic [    DATA_W/8-1:0] ep_out_strb,
+  input logic [             4:0] ep_out_nb,
   input logic                    ring_st_valid,
   input logic                    ring_st_ready,
   input logic [        CH_W-1:0] ring_st_ch,
@@ -209,9 +213,25 @@ module fv_nal_chk #(
     {jp_code, jp_len, jp_align, jp_last}
   ));
   a_bpk_hold :
-  assert property (bpk_out_valid && !bpk_out_ready |=> bpk_out_valid && $stable(bpk_out_byte));
+  assert property (bpk_out_valid && !bpk_out_ready |=> bpk_out_valid && $stable(
+    {bpk_out_data, bpk_out_nb, bpk_out_last}
+  ));
   a_ep_hold :
-  assert property (ep_out_valid && !ep_out_ready |=> ep_out_valid && $stable(ep_out_byte));
+  assert property (ep_out_valid && !ep_out_ready |=> ep_out_valid && $stable(
+    {ep_out_data, ep_out_strb, ep_out_nb}
+  ));
+
+  // Beats: a NAL unit beat holds 1 to DATA_W / 8 bytes and is full unless it ends its NAL
+  // unit; a ring beat's strobes are contiguous and count its bytes (at least one)
+  a_bpk_nb :
+  assert property (bpk_out_valid |-> (bpk_out_nb != 5'd0) && (32'(bpk_out_nb) <= BEAT_U) &&
+                   (bpk_out_last || (32'(bpk_out_nb) == BEAT_U)));
+  a_ep_strb :
+  assert property (ep_out_valid |-> (ep_out_nb != 5'd0) && ($countones(
+    ep_out_strb
+  ) == 32'(ep_out_nb)) && ($countones(
+    ep_out_strb ^ (ep_out_strb >> 1)
+  ) <= 2));
   a_rst_hold :
   assert property (ring_st_valid && !ring_st_ready |=> ring_st_valid && $stable(ring_st_ch));
 
@@ -224,9 +244,9 @@ module fv_nal_chk #(
   a_free_held :
   assert property (nal_sch_free_valid |-> held[free_a]);
 
-  // Pairs: length at most 32; the pair source leaves fv_nal_hdr only when it holds no pair
+  // Fields: joiner fields at most a beat, header pairs at most 32 bits; the pair source leaves fv_nal_hdr only when it holds no pair
   a_jp_len :
-  assert property (jp_valid |-> jp_len <= 6'd32);
+  assert property (jp_valid |-> 32'(jp_len) <= DATA_W);
   a_hout_len :
   assert property (hdr_out_valid |-> (hdr_out_len != 6'd0) && (hdr_out_len <= 6'd32));
   a_ph_clear :

@@ -132,23 +132,34 @@ module fv_vlc_pack_tb;
     .hdr_out_last   (pif.ho_last)
   );
 
-  // fv_nal_ep output to fv_nal_ring input
-  logic       ep_out_valid;
-  logic       ep_out_ready;
-  logic [7:0] ep_out_byte;
-  logic       ep_out_last;
+  // fv_nal_ep output to fv_nal_ring input. The bytes go in as one-byte beats; each NAL unit
+  // is one ring slice here, and the slice start arms fv_nal_ep with the ring lane.
+  logic         ep_out_valid;
+  logic         ep_out_ready;
+  logic [127:0] ep_out_data;
+  logic [ 15:0] ep_out_strb;
+  logic [  4:0] ep_out_nb;
+  logic         ep_out_last;
+  logic [  3:0] st_lane;
 
-  fv_nal_ep u_ep (
+  fv_nal_ep #(
+    .DATA_W(128)
+  ) u_ep (
     .clk         (clk),
     .rst_n       (rst_n),
+    .ep_arm_valid(pif.st_valid && pif.st_ready),
+    .ep_arm_lane (st_lane),
     .ep_in_valid (pif.ep_valid),
     .ep_in_ready (pif.ep_ready),
-    .ep_in_byte  (pif.ep_byte),
+    .ep_in_data  ({pif.ep_byte, 120'd0}),
+    .ep_in_nb    (5'd1),
     .ep_in_first (pif.ep_first),
-    .ep_in_last  (pif.ep_last),
+    .ep_in_send  (pif.ep_last),
     .ep_out_valid(ep_out_valid),
     .ep_out_ready(ep_out_ready),
-    .ep_out_byte (ep_out_byte),
+    .ep_out_data (ep_out_data),
+    .ep_out_strb (ep_out_strb),
+    .ep_out_nb   (ep_out_nb),
     .ep_out_last (ep_out_last)
   );
 
@@ -170,9 +181,12 @@ module fv_vlc_pack_tb;
     .ring_st_ftag    (pif.st_ftag),
     .ring_st_base    (pif.st_base),
     .ring_st_size    (pif.st_size),
+    .ring_st_lane    (st_lane),
     .ring_in_valid   (ep_out_valid),
     .ring_in_ready   (ep_out_ready),
-    .ring_in_byte    (ep_out_byte),
+    .ring_in_data    (ep_out_data),
+    .ring_in_strb    (ep_out_strb),
+    .ring_in_nb      (ep_out_nb),
     .ring_in_last    (ep_out_last),
     .ring_drop       (1'b0),
     .ring_aw_valid   (pif.bs_aw_valid),
