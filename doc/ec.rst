@@ -174,7 +174,9 @@ One element per cycle, in this order (the states of the sequencer):
    command, otherwise se(0); the coded residual blocks; MBEND.
 #. At the row's last MB, ROWEND with the row-end record: LEAD and TRAIL (a row without coded
    MB: LEAD = W_mb, TRAIL = 0), MB_COUNT, ROW_QP, END_QP, CARRIER, the FV_RWF flags from the
-   MB header, SEQ (a per-channel row counter in vlc).
+   MB header, SEQ (a per-channel row counter in vlc, incremented per row-end record and set to
+   0 at the rising edge of the channel's CH_CTRL.EN, register copy ``sch_reg_ch_en``, which
+   software raises only with no frame of the channel in flight, doc/sched.rst).
 
 Carrier. Per group row, vlc keeps whether the row needs a carrier (its first MB is not in the
 first row of its slice, FV_MBF_SLC_ROW0 = 0) and whether it has been coded; the first non-I_PCM

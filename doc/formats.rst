@@ -284,7 +284,8 @@ Offset   Name        Content
 0x0C     QPD_POS     [31:0] body bit offset at which the packer inserts mb_qp_delta
 0x10     INFO        [5:0] ROW_QP, [13:8] END_QP, [16] CARRIER, [17] FIRST (first row of its
                      slice), [18] LAST (last row of its slice)
-0x14     SEQ         [15:0] row sequence number of the channel (dispatch count mod 65,536)
+0x14     SEQ         [15:0] row sequence number of the channel (rows since CH_CTRL.EN rose, mod
+                     65,536)
 0x18     PCMN        [15:0] PCM_COUNT: entries of the I_PCM point table (I_PCM MBs of the row)
 0x1C     reserved
 =======  ==========  ====================================================================

@@ -756,7 +756,10 @@ vlc writes the bits of each MB (RBSP, without emulation prevention, without mb_s
 the row's ends) into the staging slot STG of its row through client STGW (slot address
 STGB + slot x STGSZ, layout in doc/formats.rst, including the I_PCM alignment points and
 the mb_qp_delta insertion point). A row whose body exceeds the slot (STGSZ minus the header and
-the I_PCM point table) sets RWF_OVF, reports ``vlc_sch_ovf`` and writes nothing past the slot.
+the I_PCM point table) sets RWF_OVF, reports ``vlc_sch_ovf`` and writes nothing past the slot. vlc
+reads the register copy ``sch_reg_ch_en`` (CH_CTRL.EN, one bit per channel): at its rising edge
+the channel's row counter SEQ (slot header, doc/formats.rst) is 0, so the first row after the
+enable carries SEQ 0.
 
 .. list-table::
    :header-rows: 1

@@ -122,8 +122,9 @@ Weaknesses
 
 - Memory port: a bus error that finds the same client's previous report still pending is only
   counted (``mem_sch_err_lost``); its frame is not aborted (doc/mem.rst, error routing).
-- CAVLC: the per-channel row counter SEQ of the staging header needs a clear from sched when
-  ``CH_CTRL.EN`` rises; the signal is specified (doc/ec.rst) but fv_vlc has no input for it yet.
+- CAVLC: the clear of the per-channel row counter SEQ at a ``CH_CTRL.EN`` rise (fv_vlc input
+  ``sch_reg_ch_en``) is not exercised by any test: ``fv_vlc`` holds the input high and no
+  top-level test re-enables a channel and compares staging headers.
 - Soft reset: the drain with all write strobes low (doc/registers.rst, soft reset) is not built.
 - Reference model: its staging-slot image follows an earlier revision of doc/formats.rst in
   places; the scoreboard compares byte streams and reconstructions only, not staging slots.

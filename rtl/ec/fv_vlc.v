@@ -46,6 +46,7 @@ module fv_vlc #(
   tq_vlc_rel,
   sch_ftab,
   sch_ftab_vld,
+  sch_reg_ch_en,
   stgw_mem_aw_valid,
   stgw_mem_aw_ready,
   stgw_mem_aw_data,
@@ -110,6 +111,8 @@ module fv_vlc #(
   // Frame-parameter table
   input wire [FV_TAG_N*FV_FTB_W-1:0] sch_ftab;  // entries by frame tag
   input wire [FV_TAG_N-1:0] sch_ftab_vld;  // entry valid
+  // Register copy
+  input wire [NUM_CH-1:0] sch_reg_ch_en;  // CH_CTRL.EN (rise: the channel's SEQ is 0)
   // Memory-port client STGW (writes only)
   output wire stgw_mem_aw_valid;  // write request offered
   input wire stgw_mem_aw_ready;  // request taken
@@ -231,6 +234,7 @@ module fv_vlc #(
     .tq_vlc_rel      (tq_vlc_rel),
     .sch_ftab        (sch_ftab),
     .sch_ftab_vld    (sch_ftab_vld),
+    .sch_reg_ch_en   (sch_reg_ch_en),
     .vlc_el_valid    (el_valid),
     .vlc_el_ready    (el_ready),
     .vlc_el_raw      (el_raw),

@@ -50,6 +50,7 @@ module fv_vlc_mb #(
   tq_vlc_rel,
   sch_ftab,
   sch_ftab_vld,
+  sch_reg_ch_en,
   vlc_el_valid,
   vlc_el_ready,
   vlc_el_raw,
@@ -128,6 +129,8 @@ module fv_vlc_mb #(
   // Frame-parameter table (sch)
   input wire [FV_TAG_N*FV_FTB_W-1:0] sch_ftab;  // entries by frame tag
   input wire [FV_TAG_N-1:0] sch_ftab_vld;  // entry valid
+  // Register copy (sch): CH_CTRL.EN; its rising edge sets the channel's SEQ to 0
+  input wire [NUM_CH-1:0] sch_reg_ch_en;  // CH_CTRL.EN
   // Elements (to fv_vlc_res)
   output reg vlc_el_valid;  // element offered
   input wire vlc_el_ready;  // element taken
@@ -317,6 +320,7 @@ module fv_vlc_mb #(
   reg rw_cneed[0:3];  // the row needs a carrier
   reg rw_cdone[0:3];  // the carrier has been coded
   reg [15:0] seq_q[0:NUM_CH-1];
+  reg [NUM_CH-1:0] en_q;  // CH_CTRL.EN one cycle ago
 
   assign el_free = !vlc_el_valid || vlc_el_ready;
   assign hq_pop  = (st == S_REL);
@@ -684,7 +688,9 @@ module fv_vlc_mb #(
       vlc_rb_valid <= 1'b0;
       vlc_re_valid <= 1'b0;
       for (ri = 0; ri < NUM_CH; ri = ri + 1) seq_q[ri] <= 16'd0;
+      en_q <= {NUM_CH{1'b0}};
     end else begin
+      en_q <= sch_reg_ch_en;
       if ((st == S_RBEG) && emit) vlc_rb_valid <= 1'b1;
       else if (vlc_rb_ready) vlc_rb_valid <= 1'b0;
       if ((st == S_REND) && emit) begin
@@ -692,6 +698,10 @@ module fv_vlc_mb #(
         seq_q[m_ch]  <= seq_q[m_ch] + 16'd1;
       end else if (vlc_re_ready) begin
         vlc_re_valid <= 1'b0;
+      end
+      // A rise of CH_CTRL.EN (no frame of the channel in flight) restarts the row counter
+      for (ri = 0; ri < NUM_CH; ri = ri + 1) begin
+        if (sch_reg_ch_en[ri] && !en_q[ri]) seq_q[ri] <= 16'd0;
       end
     end
   end

@@ -1251,6 +1251,7 @@ module fv_venc_pipe #(
     .tq_vlc_rel       (tq_vlc_rel),
     .sch_ftab         (sch_ftab),
     .sch_ftab_vld     (sch_ftab_vld),
+    .sch_reg_ch_en    (sch_reg_ch_en),
     .stgw_mem_aw_valid(stgw_mem_aw_valid),
     .stgw_mem_aw_ready(stgw_mem_aw_ready),
     .stgw_mem_aw_data (stgw_mem_aw_data),

@@ -48,6 +48,7 @@ module fv_vlc_tb;
     .tq_vlc_rel       (vif.rel),
     .sch_ftab         (vif.ftab),
     .sch_ftab_vld     (vif.ftab_vld),
+    .sch_reg_ch_en    ('1),             // held high: SEQ counts from reset
     .stgw_mem_aw_valid(vif.aw_valid),
     .stgw_mem_aw_ready(vif.aw_ready),
     .stgw_mem_aw_data (vif.aw_data),
