@@ -627,9 +627,10 @@ the slot multiply (4 x 20) and first_mb multiply (8 x 9) in their own steps. The
   of a closed bank, the burst buffer RAM's read one cycle ahead.
 
 Unit synthesis (``make synth SYNTH_TOP=fv_nal SYNTH_F=rtl/ec/nal.f SYNTH_SDC=syn/fv_unit.sdc``,
-multi-camera parameters, 2 ns clock, quarter-period input and output delays): not run on the
-beat-wide packer yet. The figure of the byte-wide packer (36,551 cells, worst setup slack
-+162.7 ps) no longer applies.
+multi-camera parameters, 2 ns clock, quarter-period input and output delays) of the beat-wide
+packer: 43,454 cells, worst setup slack +272.0 ps at the slow corner before placement (data
+paths only; the worst path is the buffered select of the BSW multiplexer from a slice-done
+register of fv_nal_seq to a BSW request output).
 
 Verification of the packer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
