@@ -23,8 +23,9 @@ slice-table writer around the three earlier blocks ``fv_nal_hdr``, ``fv_nal_ep``
 ``fv_nal_ring``; it is lint-clean (Verilator -Wall, slang) in both configurations, Yosys
 read_slang elaborates it without latch, loop or driver error, and it passes smoke simulations
 run in a private build folder (`NAL packer`_); it is connected at the top level
-(rtl/top/fv_venc_pipe.v) and moves one memory beat per cycle end to end. One limit is open: the slice-state save and restore of the context record's PK_* fields is not
-built (ring space is reserved per slice instead, `NAL packer`_, admission). Unit tests in
+(rtl/top/fv_venc_pipe.v) and moves one memory beat per cycle end to end. One limit is open: the
+slice-state save and restore of the context record's PK_* fields is not built (ring space is
+reserved per slice instead, `NAL packer`_, admission). Unit tests in
 ``make test``: ``fv_vlc_res`` (residual coder), ``fv_vlc`` (the whole coder), ``fv_vlc_pack``
 (bit packer and staging writer with fv_nal_ep and fv_nal_ring), ``fv_vlc_pack_hdr`` (the same
 with fv_nal_hdr's parameter sets and slice headers), ``fv_nal_multicam`` and ``fv_nal_sensor``
@@ -599,7 +600,10 @@ of up to a beat per cycle in fv_nal_join (one more per segment end inside a beat
 point, the carrier's mb_qp_delta), one beat per cycle out of fv_nal_bpk, through fv_nal_ep (the
 emulation-prevention bytes and start codes widen a beat; the funnel holds the input for a cycle
 when they pile up beyond three beats) and into fv_nal_ring, whose two banks let one block's
-burst go out while the next fills (the request of a burst overlaps the previous burst's beats).
+burst go out while the next fills. A burst's request follows the previous burst's last beat,
+so a full 256-byte block takes its beats plus two cycles (18 cycles for 16 beats multi-camera,
+34 for 32 sensor-node) when the memory port takes every request and beat at once: 8/9 and
+16/17 of the beat rate on long slices.
 Per slice, from the choice: about 9 cycles to admission, 20 cycles per header (SPS, PPS, slice),
 then per row 7 cycles of record read and job issue plus the first STGR read latency (fv_nal_join
 takes a row's job, and starts its reads, only after the previous row's last chunk, so the read

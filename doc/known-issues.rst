@@ -83,6 +83,9 @@ and a small frame is mostly pipeline fill and drain.
   rows at slot size; frame slices wait for an empty ring).
 - ec: fv_nal_join starts a row's staging reads only after the previous row's last chunk, so each
   row adds one read latency (see the slice-done latency under missed targets).
+- ec: fv_nal_ring issues a burst's request only after the previous burst's last beat, so a
+  full 256-byte block costs two cycles beyond its beats (8/9 of the beat rate multi-camera,
+  16/17 sensor-node, doc/ec.rst, throughput and latency).
 - ec: the packer unit tests do not exercise reset under traffic, a CH_CTRL.EN rise mid-stream,
   the RWF_OVF path or DECERR responses (SLVERR only) (doc/ec.rst, verification of the packer).
 - ec: the packer waits for a row record for every assigned staging slot and a RUN_LAST record

@@ -7,7 +7,8 @@
 // Events: jn_free when every beat of the row has been received (the slot may be reused),
 //   jn_err when a beat returned an error response.
 // Latency: a job starts 3 cycles after it is taken; each segment end costs 4 cycles; body
-//   chunks go out at one per cycle, a beat per cycle on a stretch without segment ends. Reads: table then body, bursts of at most 32 beats, never
+//   chunks go out at one per cycle, a beat per cycle on a stretch without segment ends.
+//   Reads: table then body, bursts of at most 32 beats, never
 //   across 4 KB; all bursts are requested at once (mem holds them until its return buffer has
 //   room), beats are taken when the chunk logic needs them.
 // Handshakes: valid/ready on jb_* (taken when idle), STGR ar and r, jp_*; outputs from

@@ -11,8 +11,9 @@
 //   (the new CH_BS_WR_PTR); when ring_drop is high at that point the slice is discarded: W
 //   returns to the slice's first offset, and the report carries that offset and
 //   ring_sdn_drop = 1. ring_st_lane is the byte lane of the offered slice's first offset.
-// Throughput: one beat per cycle in and out (the request of a burst overlaps the previous
-//   burst's beats). Latency: slice done one cycle after its last write response.
+// Throughput: one beat per cycle in; a burst of k beats goes out in k + 2 cycles (its request
+//   follows the previous burst's last beat). Latency: slice done one cycle after its last write
+//   response.
 // Handshakes: valid/ready on ring_st_*, ring_in_*, the BSW request and beat (the beat follows
 //   its request), ring_sdn_*; the write response is an event; outputs from registers but
 //   ring_st_lane (the channel's offset register selected by ring_st_ch).

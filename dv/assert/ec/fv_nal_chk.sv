@@ -244,7 +244,8 @@ module fv_nal_chk #(
   a_free_held :
   assert property (nal_sch_free_valid |-> held[free_a]);
 
-  // Fields: joiner fields at most a beat, header pairs at most 32 bits; the pair source leaves fv_nal_hdr only when it holds no pair
+  // Fields: joiner fields at most a beat, header pairs at most 32 bits; the pair source leaves
+  // fv_nal_hdr only when it holds no pair
   a_jp_len :
   assert property (jp_valid |-> 32'(jp_len) <= DATA_W);
   a_hout_len :
