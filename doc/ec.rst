@@ -610,6 +610,11 @@ takes a row's job, and starts its reads, only after the previous row's last chun
 latency is not hidden), 4 cycles per segment end; fv_nal_ep adds 7 cycles and fv_nal_ring a
 block's beats before its burst; the slice report follows the last ring write response and,
 with a record, one more write round trip, and the next slice starts only after it.
+Measured by ``make perf`` (``fv_venc_enc_perf_multicam``, 1280x720, one-row slices): slice-done
+latency from the last MB's coarse-search entry to the SLICE_DONE interrupt worst 4,070 core
+cycles (IDR frame mean 3,188.6, P frame mean 1,524.4) against the requirements' 2,500: the
+target is missed (doc/known-issues.rst); overlapping the rows (a row's reads before the
+previous row's last chunk, the head row streamed while vlc writes it) is not built.
 
 Timing
 ~~~~~~

@@ -196,11 +196,13 @@ Missed targets
 Measured by ``make perf`` (dv/tests_perf.list, 1280x720 IDR and P frames of a panning texture,
 one-row slices, multi-camera):
 
-- Slice-done latency (``fv_venc_enc_perf_multicam``): worst 21,096 core cycles from the last
-  MB's coarse-search entry to the SLICE_DONE interrupt, target 2,500. IDR frame mean 13,698: the
-  first row of a group about 7,500, each further row of the group about 4,000 to 4,800 more, at
-  about 4,660 bytes per slice (the packer joins a group's rows one after the other at about one
-  byte per cycle). P frame mean 1,669, worst 2,603.
+- Slice-done latency (``fv_venc_enc_perf_multicam``): worst 4,070 core cycles from the last
+  MB's coarse-search entry to the SLICE_DONE interrupt, target 2,500 (with the packer at one
+  memory beat per cycle). IDR frame mean 3,188.6, worst 4,070 (about 3,000 for the first rows of
+  a group, 3,400 to 3,500 for the fourth); P frame mean 1,524.4, worst 1,798. The packer still
+  starts a row only after its row record and after the previous row's last chunk, so the read
+  latency and a row's whole packing follow the row's last MB (doc/ec.rst, throughput and
+  latency).
 - Cycles per MB at 1280x720: 216.7 over IDR + P (I 186.9, P 246.6); the average meets the 240
   of the requirements, the P frame alone does not; B frames not measured. Luma reference reads:
   978.5 bytes per MB on the panning P frame (target 1,100, met).

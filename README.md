@@ -88,7 +88,7 @@ Each figure names the target that measured it; the requirements' targets and eve
 |---|---|---|
 | Core cycles per MB, 1280x720 IDR + P, multi-camera (target 240) | 216.7 (I 186.9, P 246.6) | `make perf` (`fv_venc_enc_perf_multicam`) |
 | Luma reference bytes per MB, panning P frame, 1280x720 (target 1,100) | 978.5 | `make perf` (`fv_venc_enc_perf_multicam`) |
-| Slice-done latency from the last MB's coarse-search entry (target 2,500) | worst 21,096 (I), 2,603 (P): missed | `make perf` (`fv_venc_enc_perf_multicam`) |
+| Slice-done latency from the last MB's coarse-search entry (target 2,500) | worst 4,070 (I), 1,798 (P): missed | `make perf` (`fv_venc_enc_perf_multicam`) |
 | Memory port, R and W beats per AXI cycle without backpressure | 1.0000 and 1.0000 | `make test` (`fv_mem_128`) |
 | Coarse search, cycles per MB, P / B (budget 200) | 111 / 178 (multi-camera), 36 / 62 (sensor-node) | `make test` (`fv_ime_multicam`, `fv_ime_sensor`) |
 | Transform and reconstruction, cycles per MB (budget 200) | 109.0 | `make test` (`fv_tq_mb`) |
