@@ -82,7 +82,9 @@ and a small frame is mostly pipeline fill and drain.
   slice, so a channel waits for space before its ring is full (group slices reserve three more
   rows at slot size; frame slices wait for an empty ring).
 - ec: fv_nal_join starts a row's staging reads only after the previous row's last chunk, so each
-  row adds one read latency (see the slice-done latency under missed targets).
+  row adds one read latency, and a row is packed only after its row record (no interface
+  publishes vlc's written offset per slot, so the head row cannot stream while vlc writes it;
+  see the slice-done latency under missed targets).
 - ec: fv_nal_ring issues a burst's request only after the previous burst's last beat, so a
   full 256-byte block costs two cycles beyond its beats (8/9 of the beat rate multi-camera,
   16/17 sensor-node, doc/ec.rst, throughput and latency).
