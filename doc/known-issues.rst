@@ -88,7 +88,12 @@ and a small frame is mostly pipeline fill and drain.
   slice, so a channel waits for space before its ring is full (group slices reserve three more
   rows at slot size; frame slices wait for an empty ring).
 - ec: fv_nal_join starts a row's staging reads only after the previous row's last chunk, so each
-  row adds one read latency (see the slice-done latency under missed targets).
+  row adds one read latency, and a row is packed only after its row record (no interface
+  publishes vlc's written offset per slot, so the head row cannot stream while vlc writes it;
+  see the slice-done latency under missed targets).
+- ec: fv_nal_ring issues a burst's request only after the previous burst's last beat, so a
+  full 256-byte block costs two cycles beyond its beats (8/9 of the beat rate multi-camera,
+  16/17 sensor-node, doc/ec.rst, throughput and latency).
 - ec: the packer unit tests do not exercise reset under traffic, a CH_CTRL.EN rise mid-stream,
   the RWF_OVF path or DECERR responses (SLVERR only) (doc/ec.rst, verification of the packer).
 - ec: the packer waits for a row record for every assigned staging slot and a RUN_LAST record
@@ -126,8 +131,9 @@ and a small frame is mostly pipeline fill and drain.
 Weaknesses
 ==========
 
-- CAVLC: the per-channel row counter SEQ of the staging header needs a clear from sched when
-  ``CH_CTRL.EN`` rises; the signal is specified (doc/ec.rst) but fv_vlc has no input for it yet.
+- CAVLC: the clear of the per-channel row counter SEQ at a ``CH_CTRL.EN`` rise (fv_vlc input
+  ``sch_reg_ch_en``) is not exercised by any test: ``fv_vlc`` holds the input high and no
+  top-level test re-enables a channel and compares staging headers.
 - Soft reset at the top level: ``fv_venc_top_rst_*`` checks that no AXI burst starts during
   the drain, but its traffic at the soft reset (descriptor fetches and status writes) has no
   write burst in its data phase, so the WSTRB-zero completion is checked only by the memory-port
@@ -202,11 +208,13 @@ Missed targets
 Measured by ``make perf`` (dv/tests_perf.list, 1280x720 IDR and P frames of a panning texture,
 one-row slices, multi-camera):
 
-- Slice-done latency (``fv_venc_enc_perf_multicam``): worst 21,096 core cycles from the last
-  MB's coarse-search entry to the SLICE_DONE interrupt, target 2,500. IDR frame mean 13,698: the
-  first row of a group about 7,500, each further row of the group about 4,000 to 4,800 more, at
-  about 4,660 bytes per slice (the packer joins a group's rows one after the other at about one
-  byte per cycle). P frame mean 1,669, worst 2,603.
+- Slice-done latency (``fv_venc_enc_perf_multicam``): worst 4,070 core cycles from the last
+  MB's coarse-search entry to the SLICE_DONE interrupt, target 2,500 (with the packer at one
+  memory beat per cycle). IDR frame mean 3,188.6, worst 4,070 (about 3,000 for the first rows of
+  a group, 3,400 to 3,500 for the fourth); P frame mean 1,524.4, worst 1,798. The packer still
+  starts a row only after its row record and after the previous row's last chunk, so the read
+  latency and a row's whole packing follow the row's last MB (doc/ec.rst, throughput and
+  latency).
 - Cycles per MB at 1280x720: 216.7 over IDR + P (I 186.9, P 246.6); the average meets the 240
   of the requirements, the P frame alone does not; B frames not measured. Luma reference reads:
   978.5 bytes per MB on the panning P frame (target 1,100, met).
