@@ -7,8 +7,10 @@
 // staging read and one ring write per channel answered with SLVERR (frame then aborted).
 // Every ring byte is checked against the reference model by a software reader with random
 // pauses, one channel's reader held so that its ring stays full while the others pack; WPTR,
-// slice-done records, slice table, slot release order (fv_nal_ut_env). Random initial state
-// from the build and run flags; cycle watchdog; 2 ns clock.
+// slice-done records, slice table, slot release order (fv_nal_ut_env). Phases of their own
+// tests by plusarg (fv_nal_ut_env): +decerr, +ovf, +en_rise, +reset_mid, +wrap_bins, +tput
+// (+tput_target), +ring_fill. Random initial state from the build and run flags; cycle
+// watchdog; 2 ns clock.
 module fv_nal_tb;
   import fv_ut_pkg::*;
   import fv_nal_ut_defs_pkg::*;

@@ -4,7 +4,9 @@
 // (doc/formats.rst, row staging slots); each row's slot image (header, I_PCM point table,
 // body, zero fill to the beat end, stale bytes beyond) written before its record is queued;
 // the records of a group queued in random order with random delays (rows of a group finish
-// in any order). Keeps the slot ownership that the scoreboard checks releases against.
+// in any order). Keeps the slot ownership that the scoreboard checks releases against. Before
+// the frames listed in en_frs it waits (the environment then disables and enables the channel).
+// skip_pct: the chance that a cycle dispatches nothing; rec_delay: the records' largest delay.
 typedef class fv_nal_ut_drv;
 
 class fv_nal_ut_chan;
@@ -31,6 +33,9 @@ class fv_nal_ut_chan;
   int               stalls;
   int               slices;
   int               rows_freed;
+  int               en_frs                                                               [ $];
+  int               skip_pct;
+  int               rec_delay;
   virtual fv_nal_if vif;
   fv_nal_ut_mem     mem;
   fv_nal_ut_drv     drv;
@@ -49,6 +54,8 @@ class fv_nal_ut_chan;
     stg_rd     = 0;
     held       = 0;
     wp         = 0;
+    skip_pct   = 70;
+    rec_delay  = 120;
   endfunction
 
   function bit done();
@@ -111,6 +118,7 @@ class fv_nal_ut_chan;
     int             t;
     if (fi_disp >= frames.size()) return;
     f = frames[fi_disp];
+    if (en_frs.size() > 0 && fi_disp == en_frs[0] && f.tag == -1) return;
     if (f.tag == -1) begin
       t = -1;
       for (int i = 0; i < FV_TAG_N; i++) if (!tag_busy[i] && t < 0) t = i;
@@ -135,7 +143,7 @@ class fv_nal_ut_chan;
       return;
     end
     n = (hmb - next_row < 4) ? hmb - next_row : 4;
-    if (stg_cnt - held < n || $urandom_range(0, 99) < 70) return;
+    if (stg_cnt - held < n || $urandom_range(0, 99) < skip_pct) return;
     for (int i = 0; i < n; i++) begin
       fv_nal_ut_row r;
       r      = f.rows[next_row+i];
@@ -148,7 +156,7 @@ class fv_nal_ut_chan;
       grp.push_back(r);
     end
     grp.shuffle();
-    foreach (grp[i]) drv.push(grp[i], now + longint'($urandom_range(1, 120)));
+    foreach (grp[i]) drv.push(grp[i], now + longint'($urandom_range(1, rec_delay)));
     next_row += n;
   endfunction
 endclass

@@ -2,7 +2,7 @@
 // staging and the NAL packer) and of the slice-done ready. Records become eligible at their
 // queue time; a record that waits for its frame's abort goes only after sch_abort is set.
 // Valid and data stay until the transfer; random idle cycles between records; random
-// back-pressure on nal_sch_sdn.
+// back-pressure on nal_sch_sdn (send_pct: the chance that a free cycle offers a record).
 class fv_nal_ut_drv;
   typedef struct {
     fv_nal_ut_row    row;
@@ -14,12 +14,14 @@ class fv_nal_ut_drv;
   fv_nal_ut_row     cur;
   int               sent;
   int               sdn_ready_pct;
+  int               send_pct;
 
   function new(virtual fv_nal_if vif);
     this.vif      = vif;
     cur           = null;
     sent          = 0;
     sdn_ready_pct = 70;
+    send_pct      = 60;
   endfunction
 
   function void push(fv_nal_ut_row r, longint unsigned t);
@@ -34,6 +36,7 @@ class fv_nal_ut_drv;
     vif.row_data  = '0;
     vif.sdn_ready = 1'b0;
     cur           = null;
+    sent          = 0;
     q.delete();
   endfunction
 
@@ -45,7 +48,7 @@ class fv_nal_ut_drv;
       sent++;
       vif.row_valid = 1'b0;
     end
-    if (cur == null && $urandom_range(0, 99) < 60) begin
+    if (cur == null && $urandom_range(0, 99) < send_pct) begin
       k = -1;
       foreach (q[i]) if (k < 0 && q[i].t <= now && (!q[i].row.hold || q[i].row.frm.aborted)) k = i;
       if (k >= 0) begin

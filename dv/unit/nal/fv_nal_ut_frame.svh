@@ -6,7 +6,10 @@
 // With an error plan, the first staging read of row err_row returns SLVERR and the frame is
 // aborted at that response (as sch does on the memory port's error report): the row's slice
 // is dropped. With a ring-write error plan, the first ring burst of slice werr_slice returns
-// SLVERR and the frame is aborted at that response.
+// SLVERR and the frame is aborted at that response. With an overflow plan, row ovf_row overflowed
+// its slot (RWF_OVF) and sch aborts the frame when the packer releases that row's slot (after
+// the packer has seen the flag, so the flag alone drops the row's slice): the slice is dropped
+// and one direct run-end report stands for the rest.
 class fv_nal_ut_frame;
   int ch;
   int tag;
@@ -40,6 +43,8 @@ class fv_nal_ut_frame;
   bit with_werr;  // plan: the first ring burst of slice werr_slice returns SLVERR
   int werr_slice;
   bit werr_done;
+  bit with_ovf;  // plan: row ovf_row overflowed its staging slot
+  int ovf_row;
   bit aborted;  // sch_abort of the tag has been set
   int nsl;  // slices of the frame
   fv_nal_ut_row rows[$];
@@ -113,6 +118,30 @@ class fv_nal_ut_frame;
     return pos;
   endfunction
 
+  // Ring-end positions that the frame's published slices reach from offset pos in a ring of
+  // size bytes, as a mask: bit k - 1 (k = 1, 2, 3) when the ring end falls after the k-th byte
+  // of a start code 00 00 00 01, bit 3 + k - 1 when it falls after the k-th byte of an
+  // emulation-prevention sequence 00 00 03 xx.
+  function int wrap_bins(int pos, int size);
+    int m;
+    int o;
+    m = 0;
+    foreach (slices[j]) begin
+      if (slices[j].dropped) continue;
+      foreach (slices[j].bytes[i]) begin
+        o = (pos + i) % size;
+        if (i >= 3 && o <= 2 && slices[j].bytes[i] == 8'h01 && slices[j].bytes[i-1] == 8'h00 &&
+            slices[j].bytes[i-2] == 8'h00 && slices[j].bytes[i-3] == 8'h00)
+          m |= 1 << (2 - o);
+        if (i >= 2 && (o <= 1 || o == size - 1) && slices[j].bytes[i] == 8'h03 &&
+            slices[j].bytes[i-1] == 8'h00 && slices[j].bytes[i-2] == 8'h00)
+          m |= 1 << ((o == size - 1) ? 5 : 4 - o);
+      end
+      pos = (pos + slices[j].bytes.size()) % size;
+    end
+    return m;
+  endfunction
+
   // A ring write of slice j failed and the frame is aborted: slice j is reported dropped and,
   // when it is not the last, one direct run-end report stands for the rest.
   function void drop_from(int j);
@@ -176,7 +205,12 @@ class fv_nal_ut_frame;
     abort_slice = -1;
     abort_row   = -1;
     err_row     = -1;
-    if (with_err) begin
+    ovf_row     = -1;
+    if (with_ovf) begin
+      ovf_row     = $urandom_range(0, hmb - 1);
+      abort_slice = ovf_row / sr;
+      rows[ovf_row].make_ovf(stgsz);
+    end else if (with_err) begin
       for (int y = 0; y < hmb; y++) if (rows[y].nbits > 0) cand.push_back(y);
       if (cand.size() > 0) begin
         err_row     = cand[$urandom_range(0, cand.size() - 1)];
@@ -207,7 +241,8 @@ class fv_nal_ut_frame;
         break;
       end
       s.dropped = (j == abort_slice);
-      expect_bytes(s);
+      // The overflowed row has no complete body: its dropped slice has no expected bytes.
+      if (!(with_ovf && s.dropped)) expect_bytes(s);
       slices.push_back(s);
     end
   endfunction

@@ -7,6 +7,9 @@
 // complete without memory access (FV_MRSP_DROP, zero read data). A read that the error plan
 // of its row's frame selects returns SLVERR on every beat and sets the tag's sch_abort bit; so
 // does the response of a write burst that the frame's ring-write error plan selects.
+// The error response is SLVERR, or DECERR with +decerr. Ring write beats are reported to the
+// environment (throughput and ring fill). With stall_pct 0 (throughput runs) the read data has
+// no gaps and the ports no back-pressure.
 // Checks client, TAGV, the channel's slot or ring, bursts against 4 KB (reads) and 256-byte
 // (writes) boundaries, beat counts and w_last; read beats only of slots still held.
 typedef class fv_nal_ut_env;
@@ -23,20 +26,21 @@ class fv_nal_ut_mem;
     longint unsigned t_ok;
   } req_t;
 
-  virtual fv_nal_if vif;
-  fv_nal_ut_env     env;
-  byte unsigned     m[longint unsigned];
-  req_t             rq                  [$];
-  int               r_beat;
-  req_t             wq                  [$];
-  int               w_beat;
-  longint unsigned  bq                  [$];  // response times
-  bit               bq_drop             [$];
-  bit               bq_err              [$];
-  int               bq_tag              [$];
-  int               reads;
-  int               writes;
-  int               stall_pct;
+  virtual fv_nal_if                 vif;
+  fv_nal_ut_env                     env;
+  byte unsigned                     m[longint unsigned];
+  req_t                             rq                  [$];
+  int                               r_beat;
+  req_t                             wq                  [$];
+  int                               w_beat;
+  longint unsigned                  bq                  [$];  // response times
+  bit                               bq_drop             [$];
+  bit                               bq_err              [$];
+  int                               bq_tag              [$];
+  int                               reads;
+  int                               writes;
+  int                               stall_pct;
+  bit               [FV_MRSP_W-1:0] err_resp;
 
   function new(virtual fv_nal_if vif, fv_nal_ut_env env);
     this.vif  = vif;
@@ -44,6 +48,7 @@ class fv_nal_ut_mem;
     r_beat    = 0;
     w_beat    = 0;
     stall_pct = 25;
+    err_resp  = FV_MRSP_SLVERR;
   endfunction
 
   function byte unsigned rd8(longint unsigned a);
@@ -131,7 +136,7 @@ class fv_nal_ut_mem;
       for (int i = 0; i < UT_BEAT_B; i++)
       vif.r_data[8*i+:8] = rq[0].drop ? 8'h00 : rd8(a + longint'(i));
       vif.r_last  = (r_beat == rq[0].len);
-      vif.r_resp  = rq[0].drop ? FV_MRSP_DROP : (rq[0].err ? FV_MRSP_SLVERR : FV_MRSP_OKAY);
+      vif.r_resp  = rq[0].drop ? FV_MRSP_DROP : (rq[0].err ? err_resp : FV_MRSP_OKAY);
       vif.r_valid = 1'b1;
       if (rq[0].err) vif.sch_abort[rq[0].tag] = 1'b1;
     end
@@ -155,6 +160,7 @@ class fv_nal_ut_mem;
         if (!wq[0].drop)
           for (int i = 0; i < UT_BEAT_B; i++)
           if (vif.w_strb_q[i]) wr8(a + longint'(i), vif.w_data_q[8*i+:8]);
+        env.ring_beat(wq[0].ch, a, vif.w_strb_q, now);
         if (vif.w_last_q != (w_beat == wq[0].len))
           env.error($sformatf(
                     "BSW w_last %0d at beat %0d of %0d", vif.w_last_q, w_beat, wq[0].len + 1));
@@ -174,7 +180,7 @@ class fv_nal_ut_mem;
     vif.b_valid = 1'b0;
     if (bq.size() > 0 && now >= bq[0]) begin
       vif.b_valid = 1'b1;
-      vif.b_resp  = bq_drop[0] ? FV_MRSP_DROP : (bq_err[0] ? FV_MRSP_SLVERR : FV_MRSP_OKAY);
+      vif.b_resp  = bq_drop[0] ? FV_MRSP_DROP : (bq_err[0] ? err_resp : FV_MRSP_OKAY);
       if (bq_err[0]) vif.sch_abort[bq_tag[0]] = 1'b1;
       void'(bq_err.pop_front());
       void'(bq_tag.pop_front());

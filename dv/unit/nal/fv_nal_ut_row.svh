@@ -16,12 +16,13 @@ class fv_nal_ut_row;
   int                            trail;
   bit                            carr;
   int                            qpdp;
-  int                            pcm                                              [ $];
+  int                            pcm                                                       [ $];
   int                            qp;
   bit             [FV_RWF_N-1:0] flg;
-  byte unsigned                  body                                             [];
+  byte unsigned                  body                                                      [];
   bit                            sent;  // the record has been taken by the packer
   bit                            hold;  // the record waits for the frame's abort
+  bit                            ovf;  // the row overflowed its slot (record flag RWF_OVF)
 
   // Body bytes for nbits bits; the bits after the last one are zero (doc/formats.rst, body).
   function void make_body();
@@ -107,6 +108,22 @@ class fv_nal_ut_row;
     if ($urandom_range(0, 99) < 25 && coded > 1 && nbits > 8)
       make_points($urandom_range(1, (coded - 1 < 2) ? coded - 1 : 2), qpdp);
     make_body();
+  endfunction
+
+  // The row overflowed its slot of stgsz bytes: the coder wrote the body up to the slot end
+  // only, NBITS counts more bits than the slot holds, and the record carries RWF_OVF
+  // (doc/interfaces.rst, CAVLC, row staging and the NAL packer).
+  function void make_ovf(int stgsz);
+    int cap;
+    cap = stgsz - body_ofs();
+    pcm.delete();
+    carr  = 1'b0;
+    qpdp  = 0;
+    nbits = 8 * cap + $urandom_range(1, 400);
+    body  = new[cap];
+    foreach (body[i]) body[i] = byte'($urandom_range(0, 255));
+    ovf             = 1'b1;
+    flg[FV_RWF_OVF] = 1'b1;
   endfunction
 
   function bit [FV_ROWR_W-1:0] record();

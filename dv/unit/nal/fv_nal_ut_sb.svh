@@ -5,7 +5,8 @@
 // the slice-table record at STAB + 16 k (doc/formats.rst, slice table) already in memory; a
 // dropped slice leaves its record untouched. The published bytes go to the channel's reader.
 // Stall events (nal_sch_stall) counted per channel. A frame's tag is retired after its RLAST
-// report. With an abort plan, sch_abort is set at the release of the open slice's first row.
+// report. With an abort plan, sch_abort is set at the release of the open slice's first row;
+// with an overflow plan at the release of the overflowed row.
 class fv_nal_ut_sb;
   virtual fv_nal_if vif;
   fv_nal_ut_mem     mem;
@@ -58,6 +59,10 @@ class fv_nal_ut_sb;
     c.rows_freed++;
     c.stg_rd = (slot + 1) % c.stg_cnt;
     if (r.frm.abort_row >= 0 && r.mby == r.frm.abort_row - 1 && !r.frm.aborted) begin
+      vif.sch_abort[r.frm.tag] = 1'b1;
+      r.frm.aborted            = 1'b1;
+    end
+    if (r.ovf && !r.frm.aborted) begin
       vif.sch_abort[r.frm.tag] = 1'b1;
       r.frm.aborted            = 1'b1;
     end
