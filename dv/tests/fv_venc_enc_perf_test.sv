@@ -1,21 +1,19 @@
 // fv_venc_enc_perf_test: throughput and latency figures of make perf (doc/testplan.rst,
-// throughput and latency): an IDR frame and a P frame of the project's moving texture panning
-// (+5, +2) pixels per frame, channel 0, best-effort, one-row slices, fixed QP, a 1 MB ring; the
-// frame is 1280x720 at multi-camera and 352x288 (the width limit of the configuration, CIF) at
-// sensor-node. Figures: core cycles per MB (T_END - T_START of the status areas, over all MBs),
-// luma reference bytes per MB of the P frame (AXI reads of the reference's tiled luma, counted
-// by the memory monitor; CH_REF_BYTES must equal it) and the slice-done latency of every slice
-// (printed per slice and per frame, the worst checked): from the coarse-search entry of its last
-// MB to the interrupt. Probes of the harness (tb_fv_venc_top, +fv_test=perf) report three
-// events: coarse-search entry, the src-to-ime MB handshake inside fv_venc_pipe (channel,
-// position, MB row of its header); the slice-done record of nal to sch (written and answered,
-// ABT = 0); the event record that sets CH_INT_STATUS.SLICE_DONE in the APB domain, stamped at
-// the next PCLK edge, where irq follows.
-// The latency of slice k of the channel ends at the first such record after its k-th slice-done
-// record. At multi-camera each figure above its target (the requirements: 240 cycles per MB,
-// 1,100 bytes per MB, 2,500 cycles) fails the test; the requirements state no sensor-node
-// target, so there the figures are printed only. Memory plan: frames up to 1.5 MB of source and
-// reconstruction, placed by this class (the channel helper's plan holds 128 MBs).
+// throughput and latency): an IDR frame and a P frame (with +perf_b also a B frame between them
+// in display order, coded last with the I frame as L0 and the P frame as L1) of the project's
+// moving texture panning (+5, +2) pixels per frame, channel 0, fixed QP, a 1 MB ring; one-row
+// slices on a best-effort channel, or with +perf_slice=group one-group slices, or with
+// +perf_slice=frame frame slices on a real-time channel. The frame is 1280x720 at multi-camera
+// and 352x288 (CIF) at sensor-node. Figures: core cycles per MB (T_END - T_START of the status
+// areas), luma reference bytes per MB of the P frame (AXI reads of the reference's tiled luma;
+// CH_REF_BYTES must equal it) and the slice-done latency of every slice (printed per slice, the
+// worst and mean per frame type checked): from the coarse-search entry of its last MB to the
+// interrupt. Probes of the harness (tb_fv_venc_top, +fv_test=perf): coarse-search entry (the
+// src-to-ime MB handshake), the slice-done record of nal to sch (ABT = 0) and the event record
+// that sets CH_INT_STATUS.SLICE_DONE in the APB domain, stamped at the next PCLK edge. At
+// multi-camera each figure above its target (240 cycles per MB, 1,100 bytes per MB, 2,500
+// cycles) fails; a frame type of the plan whose frame did not complete (the watchdog, a
+// mismatch) is reported as not run and fails. Sensor-node figures are printed only.
 class fv_venc_enc_perf_test #(
   int DATA_W     = 128,
   int ADDR_W     = 40,
@@ -26,22 +24,26 @@ class fv_venc_enc_perf_test #(
 
   typedef fv_env_pkg::fv_env_addr_t addr_t;
 
-  localparam int Frames = 2;
   // Targets of the requirements (multi-camera, 1280x720)
   localparam int TargetCyclesPerMb = 240;
   localparam int TargetRefBytesPerMb = 1100;
   localparam int TargetSliceLatency = 2500;
-  // Memory plan inside the channel's region: source of frame i in slot i, its reconstruction in
-  // slot Frames + i (luma, then chroma at RecChromaOfs), colocated data at OfsCol; below the
-  // channel helper's staging (8 MB), save area (12 MB) and ring (14 MB) offsets.
+  // Memory plan inside the channel's region: source of frame i (I or P) in slot i, its
+  // reconstruction in slot 2 + i (luma, then chroma at RecChromaOfs), colocated data at OfsCol;
+  // below the channel helper's staging (8 MB), save area (12 MB) and ring (14 MB) offsets. The B
+  // frame's source and reconstruction are in the next 16 MB (the region of channel 1, unused).
   localparam addr_t OfsSlot = 64'h10_0000;
   localparam addr_t SlotSpan = 64'h18_0000;
   localparam addr_t RecChromaOfs = 64'h10_0000;
   localparam addr_t OfsCol = 64'h70_0000;
   localparam addr_t ColSpan = 64'h1_0000;
   localparam int RingBytes = 1 << 20;
+  localparam addr_t OfsBFrame = 64'h100_0000;
 
   bit mc;  // multi-camera: targets checked
+  int Frames;  // frames of the plan (2, or 3 with +perf_b)
+  int slice_h;  // FV_DSC_SLICE_ROW, _GROUP or _FRAME
+  int group_rows;  // MB rows of a group slice
   // Slices of the plan in coding order: frame, MB rows per slice
   int slice_rows[$];  // MB rows per slice of each frame
   int slice_base[$];  // index of each frame's first slice
@@ -61,10 +63,21 @@ class fv_venc_enc_perf_test #(
                ) axi_vif,
                virtual fv_apb_if apb_vif, fv_venc_top_cfg cfg, string test_name);
     super.new(vif, axi_vif, apb_vif, cfg, test_name);
-    mc        = cfg.num_ch > 2;
-    ime_frame = -1;
-    n_slices  = 0;
-    n_entries = 0;
+    mc      = cfg.num_ch > 2;
+    Frames  = $test$plusargs("perf_b") ? 3 : 2;
+    slice_h = fv_env_pkg::FV_DSC_SLICE_ROW;
+    begin
+      string sh;
+      if ($value$plusargs("perf_slice=%s", sh)) begin
+        if (sh == "group") slice_h = fv_env_pkg::FV_DSC_SLICE_GROUP;
+        else if (sh == "frame") slice_h = fv_env_pkg::FV_DSC_SLICE_FRAME;
+        else if (sh != "row") $fatal(1, "fv_venc_enc_perf_test: +perf_slice=%s unknown", sh);
+      end
+    end
+    group_rows = 4;
+    ime_frame  = -1;
+    n_slices   = 0;
+    n_entries  = 0;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -105,9 +118,12 @@ class fv_venc_enc_perf_test #(
   function int add_big_frame(chan_t c, fv_env_pkg::fv_env_frame f, int i, int slice_h);
     fv_env_pkg::fv_env_layout lay;
     fv_env_pkg::fv_env_desc   d;
-    addr_t                    src = c.region + OfsSlot + addr_t'(i) * SlotSpan;
+    addr_t                    base = i < 2 ? c.region : c.region + OfsBFrame;
+    int                       src_slot = i < 2 ? i : 0;
+    int                       rec_slot = i < 2 ? 2 + i : 1;
+    addr_t                    src = base + OfsSlot + addr_t'(src_slot) * SlotSpan;
     string                    why;
-    int                       rec_slot = Frames + i;
+    int                       rows;
     lay = new(1'b1, f.width, f.height, f.width, f.width, 0, 0, f.width, f.height, src);
     why = lay.check(int'(env.cfg.max_width), int'(env.cfg.max_height));
     if (why != "") begin
@@ -124,22 +140,33 @@ class fv_venc_enc_perf_test #(
       env.fail($sformatf("frame %0d: model source load", i));
       return -1;
     end
-    d            = new();
-    d.ftype      = i == 0 ? fv_env_pkg::FV_DSC_TYPE_I : fv_env_pkg::FV_DSC_TYPE_P;
-    d.idr        = i == 0;
-    d.sps_pps    = i == 0;
-    d.poc        = 2 * i;
+    d = new();
+    // Coding order I, P, B; display order I (POC 0), B (POC 2), P (POC 4)
+    d.ftype = i == 0 ? fv_env_pkg::FV_DSC_TYPE_I :
+        (i == 1 ? fv_env_pkg::FV_DSC_TYPE_P : fv_env_pkg::FV_DSC_TYPE_B);
+    d.idr = i == 0;
+    d.sps_pps = i == 0;
+    d.poc = i == 0 ? 0 : (i == 1 ? 4 : 2);
     d.idr_pic_id = c.ch;
-    d.slice_h    = slice_h;
+    d.slice_h = slice_h;
     d.set_source(lay);
-    d.rec_y   = c.region + OfsSlot + addr_t'(rec_slot) * SlotSpan;
+    d.rec_y   = base + OfsSlot + addr_t'(rec_slot) * SlotSpan;
     d.rec_c   = d.rec_y + RecChromaOfs;
     d.rec_col = c.region + OfsCol + addr_t'(i) * ColSpan;
-    if (i > 0) begin
-      d.l0_y   = c.descs[i-1].rec_y;
-      d.l0_c   = c.descs[i-1].rec_c;
-      d.l0_col = c.descs[i-1].rec_col;
+    if (i == 1) begin
+      d.l0_y   = c.descs[0].rec_y;
+      d.l0_c   = c.descs[0].rec_c;
+      d.l0_col = c.descs[0].rec_col;
     end
+    if (i == 2) begin
+      d.l0_y   = c.descs[0].rec_y;
+      d.l0_c   = c.descs[0].rec_c;
+      d.l0_col = c.descs[0].rec_col;
+      d.l1_y   = c.descs[1].rec_y;
+      d.l1_c   = c.descs[1].rec_c;
+      d.l1_col = c.descs[1].rec_col;
+    end
+    if (c.is_rt) d.deadline = 32'hFFFF_FFFF;  // rewritten from TIMER.TICK before the doorbell
     if (d.model_encode(c.ch, 1'b1, c.ch_slice_h) != 0) begin
       env.fail($sformatf("frame %0d: model: %s", i, fvm_dpi_pkg::fvm_dpi_error()));
       return -1;
@@ -153,41 +180,63 @@ class fv_venc_enc_perf_test #(
     if (d.w_mb() > c.widest_mb) c.widest_mb = d.w_mb();
     env.mem.monitor.add_window($sformatf("ch%0d_rec%0d", c.ch, i), d.rec_y,
                                d.rec_y + addr_t'(256 * d.w_mb() * d.h_mb()) - 1);
-    // One-row slices: one slice per MB row (the model's count is checked in check_plan)
+    // Slices of slice_h MB rows (the model's count is checked in check_plan)
+    rows = slice_h == fv_env_pkg::FV_DSC_SLICE_ROW ? 1 :
+        (slice_h == fv_env_pkg::FV_DSC_SLICE_GROUP ? group_rows : d.h_mb());
     slice_base.push_back(n_slices);
-    slice_rows.push_back(1);
-    n_slices += d.h_mb();
+    slice_rows.push_back(rows);
+    n_slices += (d.h_mb() + rows - 1) / rows;
     return 0;
   endfunction
 
   virtual function int plan();
-    chan_t                     c = add_chan(0, 1'b0);
+    chan_t                     c = add_chan(0, slice_h == fv_env_pkg::FV_DSC_SLICE_FRAME);
     int                        w = mc ? 1280 : 352;
     int                        h = mc ? 720 : 288;
     fv_env_pkg::fv_env_texture t = new(81, fv_env_pkg::FV_TEX_PAN, 5, 2);
     c.bs_size = RingBytes;
     c.model_setup();
     for (int i = 0; i < Frames; i++) begin
-      fv_env_pkg::fv_env_frame f = t.frame(i, w, h);
-      if (add_big_frame(c, f, i, fv_env_pkg::FV_DSC_SLICE_ROW) != 0) return -1;
+      // The B frame shows the texture between the I and the P frame
+      fv_env_pkg::fv_env_frame f = t.frame(Frames == 2 ? i : (i == 0 ? 0 : (i == 1 ? 2 : 1)), w, h);
+      if (add_big_frame(c, f, i, slice_h) != 0) begin
+        if (i == 2) env.fail("FIGURE slice-done latency, B frames: could not run (plan)");
+        return -1;
+      end
     end
-    $display("%s: %0dx%0d, %0d frames, %0d slices", name, w, h, Frames, n_slices);
+    $display("%s: %0dx%0d, %0d frames, %0d slices of %s", name, w, h, Frames, n_slices,
+             slice_name());
     return 0;
   endfunction
 
   virtual function void check_plan();
     int ns = 0;
-    for (int i = 0; i < chans[0].descs.size(); i++) ns += chans[0].descs[i].h_mb();
+    for (int i = 0; i < chans[0].descs.size(); i++)
+    ns += (chans[0].descs[i].h_mb() + slice_rows[i] - 1) / slice_rows[i];
     if (sb.chan(chans[0].ch).slice_end.size() != n_slices || ns != n_slices)
       env.fail($sformatf(
-               "plan: the model codes %0d slices, one-row slices give %0d",
+               "plan: the model codes %0d slices, slices of %s give %0d",
                sb.chan(
                  chans[0].ch
                ).slice_end.size(),
+               slice_name(),
                n_slices
                ));
     if (chans[0].n_p_inter == 0) env.fail("plan: the P frame holds no coded inter MB");
     if (chans[0].largest_slice() >= RingBytes) env.fail("plan: a slice does not fit the ring");
+  endfunction
+
+  function string slice_name();
+    if (slice_h == fv_env_pkg::FV_DSC_SLICE_GROUP)
+      return $sformatf("one group (%0d MB rows)", group_rows);
+    if (slice_h == fv_env_pkg::FV_DSC_SLICE_FRAME) return "one frame (real-time channel)";
+    return "one MB row";
+  endfunction
+
+  static function string type_name(int ftype);
+    if (ftype == fv_env_pkg::FV_DSC_TYPE_I) return "I";
+    if (ftype == fv_env_pkg::FV_DSC_TYPE_P) return "P";
+    return "B";
   endfunction
 
   // Each frame's cycles per MB soon after it completes (a long run that fails later still shows
@@ -210,8 +259,13 @@ class fv_venc_enc_perf_test #(
   // ---------------------------------------------------------------------------------------------
   // Figures
   // ---------------------------------------------------------------------------------------------
-  // One figure with its target; above the target fails at multi-camera.
+  // One figure with its target; above the target fails at multi-camera (target -1: printed
+  // only).
   function void figure(string what, real value, int target, string unit_name);
+    if (target < 0) begin
+      $display("%s: FIGURE %s: %0.1f %s", name, what, value, unit_name);
+      return;
+    end
     if (!mc) begin
       $display("%s: FIGURE %s: %0.1f %s (the requirements state no sensor-node target; %s %0d)",
                name, what, value, unit_name, "multi-camera target", target);
@@ -229,26 +283,22 @@ class fv_venc_enc_perf_test #(
     longint unsigned mbs = 0;
     longint unsigned ref_b = 0;
     longint unsigned ref_mbs = 0;
-    longint unsigned worst = 0;
-    longint unsigned worst_sdn = 0;
-    longint unsigned sum = 0;
-    int              worst_k = -1;
-    int              j = 0;
-    longint unsigned lat_all       [$];
     if (c.n_done != Frames) begin
-      env.fail($sformatf("%0d of %0d frames completed: no figure", c.n_done, Frames));
+      env.fail($sformatf("%0d of %0d frames completed", c.n_done, Frames));
+      latency_figures(c.n_done);
       return;
     end
     // Cycles per MB (each frame printed, the average over all MBs checked) and reference bytes
     // per MB
     for (int i = 0; i < Frames; i++) begin
       longint unsigned fc = (c.t_end[i] - c.t_start[i]) & 64'hFFFF_FFFF;
-      $display("%s: frame %0d (%s): %0.1f core cycles per MB", name, i,
-               c.frame_type[i] == fv_env_pkg::FV_DSC_TYPE_I ? "I" : "P",
+      $display("%s: frame %0d (%s): %0.1f core cycles per MB", name, i, type_name(c.frame_type[i]),
                real'(fc) / real'(c.frame_mbs[i]));
       cyc += fc;
       mbs += 64'(unsigned'(c.frame_mbs[i]));
-      if (c.frame_type[i] == fv_env_pkg::FV_DSC_TYPE_P) begin
+      // The monitor counts a window over the whole run: with a B frame the P frame's reference
+      // is read again (the B frame's L0), so the figure is taken without B frames only.
+      if (c.frame_type[i] == fv_env_pkg::FV_DSC_TYPE_P && Frames == 2) begin
         longint unsigned rb = env.mem.monitor.bytes_read_win(
           $sformatf("ch%0d_rec%0d", c.ch, i - 1)
         );
@@ -263,14 +313,48 @@ class fv_venc_enc_perf_test #(
                    ));
       end
     end
-    figure("core cycles per MB (I and P frames)", real'(cyc) / real'(mbs), TargetCyclesPerMb,
-           "cycles");
-    figure("luma reference bytes per MB (panning P frame)", real'(ref_b) / real'(ref_mbs),
-           TargetRefBytesPerMb, "bytes");
-    // Slice-done latency
-    if (n_entries != int'(mbs))
-      env.fail($sformatf("probe: %0d coarse-search entries, %0d MBs coded", n_entries, mbs));
-    if (sdn_cycle.size() != n_slices || last_entry.num() != n_slices) begin
+    figure($sformatf("core cycles per MB (%0d frames)", Frames), real'(cyc) / real'(mbs),
+           TargetCyclesPerMb, "cycles");
+    if (Frames == 2)
+      figure("luma reference bytes per MB (panning P frame)", real'(ref_b) / real'(ref_mbs),
+             TargetRefBytesPerMb, "bytes");
+    else
+      $display(
+        "%s: luma reference bytes per MB: not measured with a B frame (%s)",
+        name,
+        "fv_venc_enc_perf_multicam measures it"
+      );
+    latency_figures(Frames);
+  endfunction
+
+  // The watchdog expired: the figures of the frames that completed, the frame types that did
+  // not run.
+  virtual function void report_expired();
+    $display("%s: %0d of %0d frames completed before the watchdog", name, chans[0].n_done, Frames);
+    latency_figures(chans[0].n_done);
+  endfunction
+
+  // Slice-done latency of the slices of the first n_done frames (printed per slice; worst and
+  // mean per frame type, each worst checked); a frame type of the plan none of whose frames is
+  // among them could not run, which fails.
+  function void latency_figures(int n_done);
+    chan_t           c = chans[0];
+    longint unsigned lat_all      [$];
+    int              n_sl;
+    int              j = 0;
+    int              ftypes       [3];
+    n_sl = n_done < Frames ? slice_base[n_done] : n_slices;
+    if (n_done == Frames && n_entries != total_mbs())
+      env.fail($sformatf("probe: %0d coarse-search entries, %0d MBs coded", n_entries, total_mbs()
+               ));
+    if (sdn_cycle.size() < n_sl) begin
+      env.fail(
+        $sformatf(
+        "probe: %0d slice-done records, %0d slices in the completed frames", sdn_cycle.size(), n_sl
+        ));
+      return;
+    end
+    if (n_done == Frames && (sdn_cycle.size() != n_slices || last_entry.num() != n_slices)) begin
       env.fail($sformatf(
                "probe: %0d slice-done records and %0d slices entered, %0d slices coded",
                sdn_cycle.size(),
@@ -279,7 +363,7 @@ class fv_venc_enc_perf_test #(
                ));
       return;
     end
-    for (int k = 0; k < n_slices; k++) begin
+    for (int k = 0; k < n_sl; k++) begin
       longint unsigned lat;
       while (j < irq_cycle.size() && irq_cycle[j] <= sdn_cycle[k]) j++;
       if (j == irq_cycle.size()) begin
@@ -294,29 +378,58 @@ class fv_venc_enc_perf_test #(
       $display("%s: slice %0d: last MB's coarse-search entry at core cycle %0d, %s %0d, irq %0d",
                name, k, last_entry[k], "slice-done record", sdn_cycle[k] - last_entry[k], lat);
       lat_all.push_back(lat);
-      sum += lat;
-      if (lat > worst) begin
-        worst     = lat;
-        worst_k   = k;
-        worst_sdn = sdn_cycle[k] - last_entry[k];
-      end
     end
-    for (int i = 0; i < Frames; i++) begin
+    for (int i = 0; i < n_done; i++) begin
       longint unsigned fsum = 0;
       longint unsigned fworst = 0;
-      int              n = c.descs[i].h_mb();
+      int              n = (c.descs[i].h_mb() + slice_rows[i] - 1) / slice_rows[i];
       for (int k = slice_base[i]; k < slice_base[i] + n; k++) begin
         fsum += lat_all[k];
         if (lat_all[k] > fworst) fworst = lat_all[k];
       end
-      $display("%s: frame %0d (%s): slice-done latency over %0d slices: mean %0.1f, worst %0d",
-               name, i, c.frame_type[i] == fv_env_pkg::FV_DSC_TYPE_I ? "I" : "P", n,
-               real'(fsum) / real'(n), fworst);
+      $display("%s: frame %0d (%s): slice-done latency over %0d slices of %s: mean %0.1f, %s %0d",
+               name, i, type_name(c.frame_type[i]), n, slice_name(), real'(fsum) / real'(n),
+               "worst", fworst);
     end
-    $display("%s: slice-done latency over %0d slices: mean %0.1f, worst %0d (slice %0d; %0d %s)",
-             name, n_slices, real'(sum) / real'(n_slices), worst, worst_k, worst_sdn,
-             "cycles to its slice-done record");
-    figure("slice-done latency, worst slice", real'(worst), TargetSliceLatency, "cycles");
+    // Per frame type: I, P, B (the frame types of the plan)
+    ftypes = '{fv_env_pkg::FV_DSC_TYPE_I, fv_env_pkg::FV_DSC_TYPE_P, fv_env_pkg::FV_DSC_TYPE_B};
+    foreach (ftypes[t]) begin
+      longint unsigned sum = 0;
+      longint unsigned worst = 0;
+      int              worst_k = -1;
+      int              n = 0;
+      bit              planned = 1'b0;
+      for (int i = 0; i < Frames; i++) if (c.descs[i].ftype == ftypes[t]) planned = 1'b1;
+      if (!planned) continue;
+      for (int i = 0; i < n_done; i++) begin
+        if (c.descs[i].ftype != ftypes[t]) continue;
+        for (
+          int k = slice_base[i];
+          k < slice_base[i] + (c.descs[i].h_mb() + slice_rows[i] - 1) / slice_rows[i];
+          k++
+        ) begin
+          sum += lat_all[k];
+          n++;
+          if (lat_all[k] > worst) begin
+            worst   = lat_all[k];
+            worst_k = k;
+          end
+        end
+      end
+      if (n == 0) begin
+        $display("%s: FIGURE slice-done latency, %s frames: could not run (%s)", name, type_name(
+                 ftypes[t]), "the frame did not complete");
+        env.fail($sformatf("slice-done latency of %s frames: could not run", type_name(ftypes[t])));
+        continue;
+      end
+      $display("%s: slice-done latency of %s frames over %0d slices of %s: mean %0.1f, %s %0d %s",
+               name, type_name(ftypes[t]), n, slice_name(), real'(sum) / real'(n), "worst", worst,
+               $sformatf("(slice %0d)", worst_k));
+      figure($sformatf("slice-done latency, mean of %s frames (printed)", type_name(ftypes[t])),
+             real'(sum) / real'(n), -1, "cycles");
+      figure($sformatf("slice-done latency, worst slice of %s frames", type_name(ftypes[t])),
+             real'(worst), TargetSliceLatency, "cycles");
+    end
   endfunction
 
 endclass

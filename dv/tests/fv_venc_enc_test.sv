@@ -88,6 +88,10 @@ class fv_venc_enc_test #(
   virtual task automatic background();
   endtask
 
+  // Called when the watchdog expires, before the test fails: a test's partial figures.
+  virtual function void report_expired();
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   // Helpers for plan()
   // ---------------------------------------------------------------------------------------------
@@ -205,6 +209,7 @@ class fv_venc_enc_test #(
       end
     end
     sb.report();
+    report_expired();
     $display("TEST FAILED %s: watchdog expired after %0d core cycles, %0d of %0d frames %s", name,
              watchdog_cycles, total_frames() - frames_left(), total_frames(),
              $sformatf("completed (%0d errors before)", env.errors));
@@ -218,7 +223,7 @@ class fv_venc_enc_test #(
   endfunction
 
   // One interrupt: IRQ_SUMMARY, then each channel with a PEND bit.
-  task automatic service();
+  virtual task automatic service();
     bit [31:0] s;
     n_irq++;
     last_irq_cycle = env.vif.core_cycle;
