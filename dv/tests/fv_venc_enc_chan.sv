@@ -75,6 +75,7 @@ class fv_venc_enc_chan #(
   int rd_ptr;
   int n_publish;
   int n_stall;
+  bit hold_rd;  // software leaves the ring unread (CH_BS_RD_PTR not moved) while set
   longint doorbell_cycle;
   longint done_cycle[$];
   longint unsigned t_start[$];
@@ -124,6 +125,7 @@ class fv_venc_enc_chan #(
     rd_ptr       = 0;
     n_publish    = 0;
     n_stall      = 0;
+    hold_rd      = 1'b0;
     errors_model = 0;
     n_qp_change  = 0;
     n_skip_merge = 0;
@@ -416,10 +418,12 @@ class fv_venc_enc_chan #(
     env.wr_ok(ca("CH_DESC_HEAD"), unsigned'(prod.desc_head[ch]), "doorbell");
   endtask
 
-  // Bitstream ring: the bytes up to CH_BS_WR_PTR to the scoreboard, then CH_BS_RD_PTR.
+  // Bitstream ring: the bytes up to CH_BS_WR_PTR to the scoreboard, then CH_BS_RD_PTR (nothing
+  // while hold_rd is set).
   task automatic consume();
     bit [31:0] v;
     int        wp;
+    if (hold_rd) return;
     env.rd_ok(ca("CH_BS_WR_PTR"), v);
     wp = int'(v[27:0]);
     if (v[31:28] != 0) env.fail($sformatf("%s: CH_BS_WR_PTR 0x%08h, reserved bits set", tag(), v));

@@ -84,4 +84,5 @@ dv/tests/fv_venc_enc_wrap_test.sv
 dv/tests/fv_venc_enc_dbf_test.sv
 dv/tests/fv_venc_enc_qp_test.sv
 dv/tests/fv_venc_enc_perf_test.sv
+dv/tests/fv_venc_enc_ring_full_test.sv
 dv/tests/tb_fv_venc_top.sv
