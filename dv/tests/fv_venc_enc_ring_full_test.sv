@@ -209,6 +209,7 @@ class fv_venc_enc_ring_full_test #(
     fv_env_pkg::fv_env_frame   fr                                         [$];
     fv_env_pkg::fv_env_layout  lh                                         [$];
     fv_env_pkg::fv_env_layout  lr                                         [$];
+    run.desc_n = RunFrames + 2;  // the descriptor ring holds every frame of the plan
     place_frames(held, th, HeldFrames, HeldW, HeldH, fh, lh);
     place_frames(run, tr, RunFrames, RunW, RunH, fr, lr);
     // Both kinds on the running channel's ring, else one on each ring

@@ -13,8 +13,9 @@
 // +mem_stall_pct=N (default 25): the memory port's back-pressure and gap percentage;
 // +sdn_ready_pct=N (default 70): the slice-done ready rate. Phases of their own tests:
 // +decerr: the error responses are DECERR instead of SLVERR;
-// +ovf: on the last channel, frame 6 has one row that overflowed its slot (RWF_OVF), the frame
-//   aborted by sch only after the packer has released that row;
+// +ovf: on the last channel, frame 6 (group slices) has one row that overflowed its slot
+//   (RWF_OVF), not the first of its slice, the frame aborted by sch only after the packer has
+//   released that row; +ovf_first: the same with the first row of a slice;
 // +en_rise: the last channel is disabled and enabled again (CH_CTRL.EN rise, idle channel as
 //   software does it) before its frames 8 and 16, with a new CH_STG_SLOT_CNT each time, the
 //   slot counter away from 0 before each rise, and before frame 16 a CH_BS_SIZE write (WPTR
@@ -58,6 +59,7 @@ class fv_nal_ut_env;
   int n_werr;  // ring writes answered with SLVERR
   // Phases
   bit opt_ovf;
+  bit opt_ovf_first;
   bit opt_en;
   bit opt_rst;
   bit opt_wrap;
@@ -113,7 +115,8 @@ class fv_nal_ut_env;
     n_carr              = 0;
     n_err               = 0;
     n_werr              = 0;
-    opt_ovf             = $test$plusargs("ovf");
+    opt_ovf             = $test$plusargs("ovf") || $test$plusargs("ovf_first");
+    opt_ovf_first       = $test$plusargs("ovf_first");
     opt_en              = $test$plusargs("en_rise");
     opt_rst             = $test$plusargs("reset_mid");
     opt_wrap            = $test$plusargs("wrap_bins");
@@ -375,6 +378,8 @@ class fv_nal_ut_env;
       f.didx      = $urandom_range(0, 65535);
       f.with_err  = (i == err_fr);
       f.with_ovf  = (i == ovf_fr);
+      f.ovf_first = opt_ovf_first;
+      if (f.with_ovf && !f.ovf_first) f.slh = UT_SLH_GROUP;
       f.with_werr = with_abort && (i == 8) && (i != abort_fr) && (i != err_fr);
       // Frames whose slices wrap the ring are drawn again (at most 300 times) until an
       // emulation-prevention sequence straddles the ring end, for the first two such frames.
@@ -397,6 +402,16 @@ class fv_nal_ut_env;
       end
       straddles += st;
       pos = f.place(pos, ring, st, wr);
+      if (f.with_ovf)
+        $display(
+          "ch %0d frame %0d: row %0d of %0d overflowed its slot (slice %0d, %0d-row slices)",
+          ch,
+          i,
+          f.ovf_row,
+          hmb,
+          f.abort_slice,
+          f.slice_rows()
+        );
       count(f);
       f.werr_slice = $urandom_range(0, f.nsl - 1);
       f.stabn      = $urandom_range(0, 99) < 70 ? f.nsl : $urandom_range(0, f.nsl + 1);

@@ -6,10 +6,11 @@
 // With an error plan, the first staging read of row err_row returns SLVERR and the frame is
 // aborted at that response (as sch does on the memory port's error report): the row's slice
 // is dropped. With a ring-write error plan, the first ring burst of slice werr_slice returns
-// SLVERR and the frame is aborted at that response. With an overflow plan, row ovf_row overflowed
-// its slot (RWF_OVF) and sch aborts the frame when the packer releases that row's slot (after
-// the packer has seen the flag, so the flag alone drops the row's slice): the slice is dropped
-// and one direct run-end report stands for the rest.
+// SLVERR and the frame is aborted at that response. With an overflow plan, row ovf_row
+// overflowed its slot (RWF_OVF; the first row of its slice with ovf_first, else a later one) and
+// sch aborts the frame when the packer releases that row's slot (after the packer has seen the
+// flag, so the flag alone drops the row's slice): the slice is dropped and one direct run-end
+// report stands for the rest.
 class fv_nal_ut_frame;
   int ch;
   int tag;
@@ -44,6 +45,7 @@ class fv_nal_ut_frame;
   int werr_slice;
   bit werr_done;
   bit with_ovf;  // plan: row ovf_row overflowed its staging slot
+  bit ovf_first;  // that row starts its slice (else a later row of a multi-row slice)
   int ovf_row;
   bit aborted;  // sch_abort of the tag has been set
   int nsl;  // slices of the frame
@@ -207,7 +209,10 @@ class fv_nal_ut_frame;
     err_row     = -1;
     ovf_row     = -1;
     if (with_ovf) begin
-      ovf_row     = $urandom_range(0, hmb - 1);
+      for (int y = 0; y < hmb; y++) if ((y % sr == 0) == ovf_first) cand.push_back(y);
+      if (cand.size() == 0) $fatal(1, "fv_nal_ut_frame: no row for the overflow plan");
+      ovf_row = cand[$urandom_range(0, cand.size() - 1)];
+      cand.delete();
       abort_slice = ovf_row / sr;
       rows[ovf_row].make_ovf(stgsz);
     end else if (with_err) begin
