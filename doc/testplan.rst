@@ -288,6 +288,28 @@ The hardest units have testbenches of their own; expected values come from the r
      - ``fv_nal_multicam``, ``fv_nal_sensor``
      - cmd
      - registered
+   * - NAL packer faults and control: DECERR responses (staging read, ring write), a row that
+       overflowed its slot (RWF_OVF) later in a slice and as a slice's first row, CH_CTRL.EN
+       falling and rising on an idle channel (slot counter back to 0, new CH_STG_SLOT_CNT,
+       CH_BS_SIZE write), reset under traffic
+     - the overflow flag alone drops the slice (sch aborts only after the row's release); the
+       slot counter away from 0 before each rise; reset with a staging read and a ring write
+       outstanding, then a fresh run checked in full
+     - ``fv_nal_<config>_err``, ``fv_nal_<config>_ovf_first``, ``fv_nal_<config>_en``,
+       ``fv_nal_<config>_rst`` (config multicam, sensor)
+     - cmd
+     - registered
+   * - NAL packer ring ends, throughput and full ring: the ring end after each byte of a start
+       code and of an emulation-prevention sequence; ring write beats per cycle without
+       back-pressure; a held ring filled to within one beat (slice suspended at a full ring)
+     - start code 00 00 00 01 split after byte 1, 2, 3; 00 00 03 xx split after byte 1, 2, 3
+       (counted on the real ring offsets); beats per cycle within ring slices and sustained
+       (slices of 64 beats and more, from their fifth beat), target one beat per cycle
+       (doc/ec.rst); fill of the held ring
+     - ``fv_nal_<config>_wrap``, ``fv_nal_<config>_tput`` (printed),
+       ``fv_nal_<config>_tput_target``, ``fv_nal_<config>_susp`` (config multicam, sensor)
+     - cmd
+     - registered
    * - Command processor against the specification: coding order and every MB header field,
        group-start events, row QP requests, table entries, descriptor fetch and checks, status
        areas, EDF and WRR, preemption and resumption, abort, bus-error abort, staging
@@ -438,6 +460,14 @@ its output must equal the reconstruction read back from memory.
      - ``fv_venc_enc_ring_wrap_ep_multicam``
      - cmd
      - registered
+   * - One channel's bitstream ring left unread (CH_BS_RD_PTR not moved) while another channel's
+       frames complete bit-exact; rings sized for wraps inside a start code and at a slice end
+     - the held real-time channel's frame slice waits (CH_STATUS.RING_STALL, RING_STALL
+       interrupt) while the best-effort channel completes every frame; cg_ring.cp_wrap
+       start_code and slice_end; every planned wrap read by the scoreboard
+     - ``fv_venc_enc_ring_full_multicam``
+     - cmd
+     - registered
    * - Deblocking idc 0, 1 and 2 with alpha and beta offsets
      - each idc in I and P frames; offsets -6, 0, 6; idc 2 with slice boundaries inside the frame
        (one-row and group slices)
@@ -568,8 +598,9 @@ target.
      - Kind
      - Status
    * - I, P and B frames average at most 240 core cycles per MB
-     - per frame type and overall (I and P frames; B frames not yet)
-     - ``fv_venc_enc_perf_multicam``; ``fv_venc_enc_perf_sensor`` (352x288, figures only)
+     - per frame and overall (I and P frames; I, P and B with ``fv_venc_enc_perf_b_multicam``)
+     - ``fv_venc_enc_perf_multicam``, ``fv_venc_enc_perf_b_multicam``;
+       ``fv_venc_enc_perf_sensor`` (352x288, figures only)
      - cmd
      - registered
    * - Luma reference reads at most 1,100 bytes per MB on panning P frames
@@ -585,9 +616,12 @@ target.
      - planned
    * - Slice NAL unit in memory with its interrupt within 2,500 cycles of its last MB entering
        coarse search
-     - per slice, worst case (from the src-to-ime handshake of the slice's last MB to the irq edge
-       of its SLICE_DONE event record)
-     - ``fv_venc_enc_perf_multicam``; ``fv_venc_enc_perf_sensor`` (352x288, figures only)
+     - per slice (from the src-to-ime handshake of the slice's last MB to the irq edge of its
+       SLICE_DONE event record); worst (checked) and mean per frame type, I, P and B (a planned
+       type that does not complete fails as not run); one-row, one-group and frame slices
+     - ``fv_venc_enc_perf_multicam`` (I, P, one-row), ``fv_venc_enc_perf_b_multicam`` (I, P, B),
+       ``fv_venc_enc_perf_group_multicam``, ``fv_venc_enc_perf_frame_multicam``;
+       ``fv_venc_enc_perf_sensor`` (352x288, figures only)
      - cmd
      - registered
    * - Regulators hold each channel within 5% of its byte budget over 10,000 cycles
