@@ -15,7 +15,8 @@
 // +decerr: the error responses are DECERR instead of SLVERR;
 // +ovf: on the last channel, frame 6 (group slices) has one row that overflowed its slot
 //   (RWF_OVF), not the first of its slice, the frame aborted by sch only after the packer has
-//   released that row; +ovf_first: the same with the first row of a slice;
+//   released that row; +ovf_first: the same with the first row of a one-row slice that is not
+//   the frame's last;
 // +en_rise: the last channel is disabled and enabled again (CH_CTRL.EN rise, idle channel as
 //   software does it) before its frames 8 and 16, with a new CH_STG_SLOT_CNT each time, the
 //   slot counter away from 0 before each rise, and before frame 16 a CH_BS_SIZE write (WPTR
@@ -379,7 +380,7 @@ class fv_nal_ut_env;
       f.with_err  = (i == err_fr);
       f.with_ovf  = (i == ovf_fr);
       f.ovf_first = opt_ovf_first;
-      if (f.with_ovf && !f.ovf_first) f.slh = UT_SLH_GROUP;
+      if (f.with_ovf) f.slh = f.ovf_first ? UT_SLH_ROW : UT_SLH_GROUP;
       f.with_werr = with_abort && (i == 8) && (i != abort_fr) && (i != err_fr);
       // Frames whose slices wrap the ring are drawn again (at most 300 times) until an
       // emulation-prevention sequence straddles the ring end, for the first two such frames.

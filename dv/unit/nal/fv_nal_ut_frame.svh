@@ -209,7 +209,10 @@ class fv_nal_ut_frame;
     err_row     = -1;
     ovf_row     = -1;
     if (with_ovf) begin
-      for (int y = 0; y < hmb; y++) if ((y % sr == 0) == ovf_first) cand.push_back(y);
+      // A first row is taken from a slice that is not the frame's last, so that the dropped
+      // slice's report and the run-end report differ.
+      for (int y = 0; y < hmb; y++)
+      if ((y % sr == 0) == ovf_first && !(ovf_first && y + sr >= hmb)) cand.push_back(y);
       if (cand.size() == 0) $fatal(1, "fv_nal_ut_frame: no row for the overflow plan");
       ovf_row = cand[$urandom_range(0, cand.size() - 1)];
       cand.delete();
