@@ -647,8 +647,47 @@ order, while the first channel's reader is held so that its ring stays full as t
 pack. Faults: one frame aborted mid-slice, one staging read and, per channel, one ring write
 answered with SLVERR (those frames then aborted). A run prints its counts (for
 ``fv_nal_multicam``: 259 slices published, 15 ring wraps, 4 emulation-prevention sequences
-across the ring end). Not exercised: reset under traffic, a CH_CTRL.EN rise mid-stream, the
-RWF_OVF path and DECERR (SLVERR only).
+across the ring end).
+
+Further phases of the same bench, each a test of its own in ``make test`` (dv/tests.list,
+selected by plusargs of fv_nal_ut_env; ``<config>`` is multicam or sensor):
+
+- ``fv_nal_<config>_err``: every error response is DECERR, and one frame (group slices) has a
+  row after its slice's first that overflowed its slot (RWF_OVF, NBITS past the slot, the body
+  written to the slot end only); sch's abort of that frame comes only after the packer has
+  released the row, so the flag alone must drop the slice. ``fv_nal_<config>_ovf_first``: the
+  same with the first row of a one-row slice that is not the frame's last (the dropped slice's
+  report, ABT = 1 and RLAST = 0, then the direct run-end report).
+- ``fv_nal_<config>_en``: on the last channel CH_CTRL.EN falls and rises twice, each time with
+  the channel idle and its ring drained (as software does it), the slot counter away from 0
+  before the rise, a new CH_STG_SLOT_CNT, and before the second rise a CH_BS_SIZE write (WPTR
+  back to 0); the frames after each rise start at slot 0 with an IDR frame.
+- ``fv_nal_<config>_rst``: rst_n asserted once at a random cycle with a staging read and a ring
+  write outstanding; then new channels, frames and rings from a fresh start, all checked.
+- ``fv_nal_<config>_wrap``: smaller rings, and frames drawn again until the ring end has fallen
+  after the first, second and third byte of a start code 00 00 00 01 and of an
+  emulation-prevention sequence 00 00 03 xx; the reader counts the six positions on the real
+  ring offsets and each must be hit.
+- ``fv_nal_<config>_tput``: no back-pressure anywhere (memory ready at every cycle, read data
+  without gaps, slice-done ready, readers without pauses, no held ring, 16 staging slots,
+  records at once, no faults); prints the ring write beats per cycle within the ring slices'
+  windows (first to last beat of each slice) and sustained (slices of 64 beats or more, from
+  their fifth beat to their last). ``fv_nal_<config>_tput_target`` fails when the sustained
+  figure is below one beat per cycle (Throughput and latency above).
+- ``fv_nal_<config>_susp``: while the first channel's reader is held, the bytes written into its
+  ring must reach within one beat of the ring size: a slice suspended at a full ring, not
+  refused at admission (Admission above: not built).
+
+Results (``make test`` lines, run on the beat-wide packer of this page): ``_err``, ``_en``,
+``_rst`` and ``_wrap`` pass in both configurations, ``_ovf_first`` fails in both
+(doc/known-issues.rst); on the byte-wide packer before it the same passed (the sensor-node
+``_rst`` and ``_wrap`` were not run on it) and ``fv_nal_multicam_ovf_first`` failed alike. Ring write beats per cycle without
+back-pressure, sustained figure (``fv_nal_multicam_tput``, ``fv_nal_sensor_tput``): 0.193
+multi-camera and 0.430 sensor-node on the beat-wide packer (0.053 and 0.114 on the byte-wide
+one); the window figure 0.323 and 0.487. Each row in the window still costs its record read,
+job set-up and first staging read latency (2 to 30 cycles in the bench's memory), so
+``_tput_target`` fails. A held ring on the byte-wide packer filled to 2,553 of 4,096 bytes and
+657 of 3,072 (``fv_nal_multicam_susp``, ``fv_nal_sensor_susp``).
 
 Before these tests, the designer's bench in a private build folder ran the same kind of
 traffic (12 seeds per configuration); its abort runs failed until ``ring_drop`` was added to

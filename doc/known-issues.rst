@@ -83,8 +83,28 @@ and a small frame is mostly pipeline fill and drain.
   rows at slot size; frame slices wait for an empty ring).
 - ec: fv_nal_join starts a row's staging reads only after the previous row's last chunk, so each
   row adds one read latency (see the slice-done latency under missed targets).
-- ec: the packer unit tests do not exercise reset under traffic, a CH_CTRL.EN rise mid-stream,
-  the RWF_OVF path or DECERR responses (SLVERR only) (doc/ec.rst, verification of the packer).
+- ec: an overflowed row (RWF_OVF) that is the first row of its slice gets no dropped-slice
+  report of its own: with sch's abort coming after the row's release, the packer sends one
+  report with ABT = 1 and RLAST = 1 for the frame where doc/ec.rst (slice sequence) gives the
+  slice's report (ABT = 1, RLAST = 0) and then the direct run-end report; the following reports
+  of the channel are then off by one (``fv_nal_multicam_ovf_first``, ``fv_nal_sensor_ovf_first``,
+  failing on the beat-wide packer, the multi-camera one on the byte-wide packer too;
+  dv/tests.known_fail). An overflowed row
+  later in a slice drops the slice as specified (``fv_nal_<config>_err``, passing).
+- ec: ring write rate without back-pressure (``fv_nal_<config>_tput``, sustained figure: slices
+  of 64 beats or more from their fifth beat; rows of up to 300 body bytes, the bench's read
+  latency 2 to 30 cycles): beat-wide packer 0.193 beats per cycle multi-camera, 0.430
+  sensor-node (byte-wide packer 0.053 and 0.114, about one byte per cycle). The target of one
+  beat per cycle (doc/ec.rst) is missed (``fv_nal_<config>_tput_target``, another seed: 0.253
+  and 0.422 beat-wide, 0.058 and 0.112 byte-wide; dv/tests.known_fail):
+  each row still costs its record read, job set-up and first staging read latency, which the
+  window includes.
+- ec: a held ring fills to 2,553 of 4,096 bytes (multi-camera) and 657 of 3,072 (sensor-node)
+  on the byte-wide packer, not to within one beat of full (``fv_nal_<config>_susp``,
+  dv/tests.known_fail): slices are reserved at admission, not suspended.
+- ec: the packer bench does not reach the queue-emptying part of a CH_CTRL.EN rise (it raises
+  EN, as software does, only on an idle channel, so no record is queued at the rise), applies
+  one reset per run, and measures throughput on random rows of at most 300 body bytes only.
 - ec: the packer waits for a row record for every assigned staging slot and a RUN_LAST record
   for every run; sch therefore ends an aborted run at its current group's last MB (doc/sched.rst,
   run end), so an abort drains after at most one group of MBs (not measured in cycles).
@@ -103,9 +123,7 @@ and a small frame is mostly pipeline fill and drain.
   their content, the ramps of ``fv_venc_enc_qp_multicam`` included, the model chooses
   horizontal and DC only); the clamped centers ``bin:cg_center.cp_side.top``,
   ``bin:cg_center.x_side_cause.bottom_x_frame`` and ``bin:cg_center.x_side_cause.top_x_belt``
-  (the panning tests move left, right and down only); ring wraps inside a start code and at a
-  slice end (``bin:cg_ring.cp_wrap.start_code``, ``bin:cg_ring.cp_wrap.slice_end``; the ring
-  test sizes its ring for a wrap inside 00 00 03). The environment's self-test
+  (the panning tests move left, right and down only). The environment's self-test
   ``fv_env_sb_cover`` hits them against the model alone. Line and branch coverage of the RTL
   from ``make test``: 98.0% of lines and 99.2% of branches (``make coverage``), every unit folder
   at 93.6% of lines or more.
@@ -192,13 +210,21 @@ Missed targets
 Measured by ``make perf`` (dv/tests_perf.list, 1280x720 IDR and P frames of a panning texture,
 one-row slices, multi-camera):
 
-- Slice-done latency (``fv_venc_enc_perf_multicam``): worst 21,096 core cycles from the last
-  MB's coarse-search entry to the SLICE_DONE interrupt, target 2,500. IDR frame mean 13,698: the
-  first row of a group about 7,500, each further row of the group about 4,000 to 4,800 more, at
-  about 4,660 bytes per slice (the packer joins a group's rows one after the other at about one
-  byte per cycle). P frame mean 1,669, worst 2,603.
+- Slice-done latency (``fv_venc_enc_perf_multicam``, run again with the byte-wide packer):
+  worst 21,096 core cycles from the last MB's coarse-search entry to the SLICE_DONE interrupt,
+  target 2,500. I frame mean 13,698.4: the first row of a group about 7,500, each further row of
+  the group about 4,000 to 4,800 more, at about 4,660 bytes per slice (the packer joins a
+  group's rows one after the other at about one byte per cycle). P frame mean 1,669.2, worst
+  2,603. Both frame types fail the check.
+- ``fv_venc_enc_perf_b_multicam`` (I, P two texture steps later, then the B frame between them,
+  L0 the I frame and L1 the P frame; byte-wide packer): the B frame codes at 1280x720 bit-exact
+  with the model and ffmpeg; slice-done latency I mean 13,710.3 worst 21,306, P mean 1,674.6
+  worst 3,227 (both missed), B mean 1,756.8 worst 2,064 (met); cycles per MB I 186.9, P 246.6,
+  B 275.3, 236.3 over the three frames.
+- ``make perf`` has not been run with the beat-wide packer (branch nal), so these figures are
+  those of the byte-wide packer.
 - Cycles per MB at 1280x720: 216.7 over IDR + P (I 186.9, P 246.6); the average meets the 240
-  of the requirements, the P frame alone does not; B frames not measured. Luma reference reads:
+  of the requirements, the P frame alone does not; B frames 275.3 (above). Luma reference reads:
   978.5 bytes per MB on the panning P frame (target 1,100, met).
 - ``fv_venc_enc_perf_sensor``: at 352x288 md's block reads reached tile row 3 of the 48-row P
   belt (rfc bank address out of range, fv_ram_sp_chk); md now reads only the partitions of each
