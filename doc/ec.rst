@@ -686,8 +686,8 @@ back-pressure, sustained figure (``fv_nal_multicam_tput``, ``fv_nal_sensor_tput`
 multi-camera and 0.430 sensor-node on the beat-wide packer (0.053 and 0.114 on the byte-wide
 one); the window figure 0.323 and 0.487. Each row in the window still costs its record read,
 job set-up and first staging read latency (2 to 30 cycles in the bench's memory), so
-``_tput_target`` fails. A held ring on the byte-wide packer filled to 2,553 of 4,096 bytes and
-657 of 3,072 (``fv_nal_multicam_susp``, ``fv_nal_sensor_susp``).
+``_tput_target`` fails. A held ring filled to 2,553 of 4,096 bytes and 657 of 3,072 on both
+packers (``fv_nal_multicam_susp``, ``fv_nal_sensor_susp``, failing: no suspend).
 
 Before these tests, the designer's bench in a private build folder ran the same kind of
 traffic (12 seeds per configuration); its abort runs failed until ``ring_drop`` was added to

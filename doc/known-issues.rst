@@ -100,8 +100,9 @@ and a small frame is mostly pipeline fill and drain.
   each row still costs its record read, job set-up and first staging read latency, which the
   window includes.
 - ec: a held ring fills to 2,553 of 4,096 bytes (multi-camera) and 657 of 3,072 (sensor-node)
-  on the byte-wide packer, not to within one beat of full (``fv_nal_<config>_susp``,
-  dv/tests.known_fail): slices are reserved at admission, not suspended.
+  on the byte-wide and on the beat-wide packer, not to within one beat of full
+  (``fv_nal_<config>_susp``, dv/tests.known_fail): slices are reserved at admission, not
+  suspended.
 - ec: the packer bench does not reach the queue-emptying part of a CH_CTRL.EN rise (it raises
   EN, as software does, only on an idle channel, so no record is queued at the rise), applies
   one reset per run, and measures throughput on random rows of at most 300 body bytes only.
