@@ -222,6 +222,8 @@ one-row slices, multi-camera):
   with the model and ffmpeg; slice-done latency I mean 13,710.3 worst 21,306, P mean 1,674.6
   worst 3,227 (both missed), B mean 1,756.8 worst 2,064 (met); cycles per MB I 186.9, P 246.6,
   B 275.3, 236.3 over the three frames.
+- ``fv_venc_enc_perf_group_multicam`` (one-group slices, byte-wide packer): slice-done latency
+  I mean 18,720.8 worst 19,930, P mean 1,863.5 worst 2,619 (both missed); bit-exact.
 - ``make perf`` has not been run with the beat-wide packer (branch nal), so these figures are
   those of the byte-wide packer.
 - Cycles per MB at 1280x720: 216.7 over IDR + P (I 186.9, P 246.6); the average meets the 240
