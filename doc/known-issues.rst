@@ -86,19 +86,17 @@ and a small frame is mostly pipeline fill and drain.
 - ec: an overflowed row (RWF_OVF) that is the first row of its slice gets no dropped-slice
   report of its own: with sch's abort coming after the row's release, the packer sends one
   report with ABT = 1 and RLAST = 1 for the frame where doc/ec.rst (slice sequence) gives the
-  slice's report (ABT = 1, RLAST = 0) and then the direct run-end report; the following reports
-  of the channel are then off by one (``fv_nal_multicam_ovf_first``, ``fv_nal_sensor_ovf_first``,
-  failing on the beat-wide packer, the multi-camera one on the byte-wide packer too;
-  dv/tests.known_fail). An overflowed row
-  later in a slice drops the slice as specified (``fv_nal_<config>_err``, passing).
+  slice's report (ABT = 1, RLAST = 0) and then the direct run-end report, so the frame has one
+  report fewer (``fv_nal_multicam_ovf_first``, ``fv_nal_sensor_ovf_first``, failing on the
+  beat-wide packer, the multi-camera one on the byte-wide packer too; dv/tests.known_fail). An
+  overflowed row later in a slice drops the slice as specified (``fv_nal_<config>_err``).
 - ec: ring write rate without back-pressure (``fv_nal_<config>_tput``, sustained figure: slices
   of 64 beats or more from their fifth beat; rows of up to 300 body bytes, the bench's read
   latency 2 to 30 cycles): beat-wide packer 0.193 beats per cycle multi-camera, 0.430
   sensor-node (byte-wide packer 0.053 and 0.114, about one byte per cycle). The target of one
   beat per cycle (doc/ec.rst) is missed (``fv_nal_<config>_tput_target``, another seed: 0.253
-  and 0.422 beat-wide, 0.058 and 0.112 byte-wide; dv/tests.known_fail):
-  each row still costs its record read, job set-up and first staging read latency, which the
-  window includes.
+  and 0.422 beat-wide, 0.058 and 0.112 byte-wide; dv/tests.known_fail): each row still costs
+  its record read, job set-up and first staging read latency, which the window includes.
 - ec: a held ring fills to 2,553 of 4,096 bytes (multi-camera) and 657 of 3,072 (sensor-node)
   on the byte-wide and on the beat-wide packer, not to within one beat of full
   (``fv_nal_<config>_susp``, dv/tests.known_fail): slices are reserved at admission, not
