@@ -222,6 +222,8 @@ one-row slices, multi-camera):
   B 275.3, 236.3 over the three frames.
 - ``fv_venc_enc_perf_group_multicam`` (one-group slices, byte-wide packer): slice-done latency
   I mean 18,720.8 worst 19,930, P mean 1,863.5 worst 2,619 (both missed); bit-exact.
+- ``fv_venc_enc_perf_frame_multicam`` (frame slices on a real-time channel, byte-wide packer):
+  slice-done latency I 8,311, P 2,615 (both missed); bit-exact.
 - ``make perf`` has not been run with the beat-wide packer (branch nal), so these figures are
   those of the byte-wide packer.
 - Cycles per MB at 1280x720: 216.7 over IDR + P (I 186.9, P 246.6); the average meets the 240
