@@ -16,7 +16,10 @@ SHELL       := /bin/bash
 
 CONFIGS     := multicam sensor
 BUILD       := build
-JOBS        ?= 2
+# Tests (and mutants) run at once: by default dv/run_tests.py takes the cores it may run on,
+# bounded by the available memory over one whole-encoder build's or run's peak resident size.
+JOBS        ?=
+JOBS_FLAG   = $(if $(JOBS),-j $(JOBS))
 PYTHON      ?= python3
 export TMPDIR := /tmp
 
@@ -51,10 +54,10 @@ format:
 	$(VERIBLE) --inplace $(HDL_FILES)
 
 test:
-	$(PYTHON) dv/run_tests.py -j $(JOBS) --build-timeout 1800 --run-timeout 2400 dv/tests.list
+	$(PYTHON) dv/run_tests.py $(JOBS_FLAG) --build-timeout 1800 --run-timeout 2400 dv/tests.list
 
 perf:
-	$(PYTHON) dv/run_tests.py -j $(JOBS) --build-timeout 1800 --run-timeout 3600 dv/tests_perf.list
+	$(PYTHON) dv/run_tests.py $(JOBS_FLAG) --build-timeout 1800 --run-timeout 3600 dv/tests_perf.list
 
 # Coverage of the tests of COVERAGE_LIST (default dv/tests.list) as make test ran them: their
 # build folders are FV_BUILD_ROOT when set (as for dv/run_tests.py), else build/tests. The merged
@@ -131,7 +134,7 @@ synth:
 # mutant survives without a waiver, is not killed by the test's own check, or cannot be run.
 .PHONY: mutants
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py -j $(JOBS) --out $(BUILD)/mutants
+	$(PYTHON) dv/mutants/run_mutants.py $(JOBS_FLAG) $(MUTANT_OPT) --out $(BUILD)/mutants
 
 clean:
 	rm -rf $(BUILD)

@@ -12,28 +12,49 @@ kind sv:  built with Verilator and run in build/tests/<name>/ with
           FV_CFG_<CONFIG> (upper case), so a test's file list names the testbench files only.
           Tests with the same config, top module and file list share one build (in
           build/tests/_build/), made once per run; they differ in seed and plusargs.
+kind top: a top-level test on the shared whole-encoder model of its configuration: config is
+          multicam or sensor, the file list (dv/tests/fv_venc_enc_<config>.f) names the design,
+          the reference model's DPI-C package and the testbench, and the plusargs choose the
+          test (+fv_test=<x>). The runner builds the reference model library once
+          (build/tests/_model), then each (top module, file list) once, under a lock, before any
+          of its tests (build/tests/_build/<top>.<file list>.<variant>/), at -O0 with
+          covergroups (--coverage-user) and without line points (variant noline; FV_TOP_LINE=1
+          adds them, variant line). The run gets +test_name=<name> and +work=<test folder>
+          besides the seed and the plusargs, as dv/tests/fv_env_run.sh gives them.
 kind cmd: the rest of the line after the seed is a shell command, run from the repository root
-          with FV_SEED, FV_CONFIG and FV_TEST_DIR in its environment; top module and file list
-          are '-'.
+          with FV_SEED, FV_CONFIG, FV_TEST_DIR, FV_BUILD_JOBS (Verilator and make threads of its
+          builds) and FV_MODEL_BUILD (the shared reference model library's build folder) in its
+          environment; top module and file list are '-'.
 
 FV_BUILD_ROOT, when set, replaces build/tests as the build folder (separate builds can then run
-side by side from one tree).
+side by side from one tree). Every Verilator build compiles through ccache when it is installed
+(build/ccache; use_ccache below). FV_COVERAGE_LINE=0 leaves the line and branch points out of every
+build (make mutants); FV_OPT (e.g. -O0) sets the C++ optimization of the unit-test builds.
+
+Jobs and cores: by default the runner runs as many tests at once as it has cores (the CPUs it
+may run on, so that taskset is obeyed), bounded by the available memory divided by the larger of
+the peak resident sizes of one whole-encoder build and one whole-encoder run (WHOLE_BUILD_MB,
+WHOLE_RUN_MB, measured with /usr/bin/time -v); -j sets the count. A test holds one core while it
+runs; a whole-encoder build holds as many as its Verilator -j (--build-jobs, default two, at
+most the cores), so that tests times build threads never exceed the cores. Shared builds start
+first, the tests of a shared build as soon as it is made, then the other tests in list order.
 
 Every test runs from the repository root with FV_TEST_DIR set to its build folder. A test passes
 when it exits 0, prints no '%Error', '%Fatal', 'TEST FAILED' or assertion message, and the last
 line of its output (apart from Verilator's own '- ' report lines) is 'TEST PASSED <name>'.
 A build failure, a timeout or a missing file is a failure.
 
-Coverage: every Verilator build is instrumented with --coverage-line (line and branch points;
-dv/coverage/fv_cov.vlt keeps the testbench and Verilator's own library out), and each run writes
-its data file to <test folder>/coverage.dat (cmd tests through dv/unit/tq/fv_ut_dpi_run.sh and
+Coverage: every Verilator build of a unit or sv test is instrumented with --coverage-line (line
+and branch points; dv/coverage/fv_cov.vlt keeps the testbench and Verilator's own library out),
+the top builds with --coverage-user, and each run writes its data file to
+<test folder>/coverage.dat (cmd tests through dv/unit/tq/fv_ut_dpi_run.sh and
 dv/tests/fv_env_run.sh likewise), outside obj/, for make coverage. The runner deletes a test's
 data file before the run and renames it to coverage_failed.dat when the test fails, so that only
 passed runs count.
 
 Disk use: once a test has passed, the runner deletes the generated C++ and objects of its build
-(the obj/ and model/ folders in a cmd test's build folder; a shared sv build's obj/ once every
-test of that build has run and passed); a failing test keeps them for debugging.
+(the obj/ and model/ folders in a cmd test's build folder; a shared build's obj/ once every test
+of that build has run and passed); a failing test keeps them for debugging.
 
 Known failures: names listed in dv/tests.known_fail (one per line, a reason may follow) still
 run and are reported as KNOWN FAIL, without counting as failures; one that passes is reported.
@@ -42,8 +63,8 @@ when the list holds no test.
 """
 
 import argparse
-import concurrent.futures
 import os
+import queue
 import re
 import shutil
 import signal
@@ -54,23 +75,36 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD_ROOT = os.environ.get("FV_BUILD_ROOT") or os.path.join(ROOT, "build", "tests")
+MODEL_BUILD = os.environ.get("FV_MODEL_BUILD") or os.path.join(BUILD_ROOT, "_model")
+LINE_COVERAGE = os.environ.get("FV_COVERAGE_LINE", "1") != "0"
+TOP_LINE = os.environ.get("FV_TOP_LINE", "0") == "1"
+UNIT_OPT = os.environ.get("FV_OPT", "")
+
+# Peak resident sizes (MB, /usr/bin/time -v) of one whole-encoder build (Verilator and the -O0
+# C++ compile of tb_fv_venc_top with FV_TB_ENC, multi-camera) and one whole-encoder run (the
+# largest encoding test); the job count is bounded by the available memory over the larger.
+WHOLE_BUILD_MB = 2600
+WHOLE_RUN_MB = 600
 
 VERILATOR_BUILD = [
     "verilator", "--binary", "--timing", "--assert",
-    "--x-assign", "unique", "--x-initial", "unique", "-j", "2",
+    "--x-assign", "unique", "--x-initial", "unique",
     # The RTL carries no timescale directive; it takes the testbench's unit and precision.
     "--timescale", "1ns/1ps",
     # Testbench delays computed at run time (random phases and offsets) are legal; the warning
     # only concerns scheduling performance.
     "-Wno-ZERODLY",
-    # Line and branch coverage of the RTL for make coverage (the configuration file turns it off
-    # for the testbench).
-    "--coverage-line", "dv/coverage/fv_cov.vlt",
 ]
+# Line and branch coverage of the RTL for make coverage (the configuration file turns it off
+# for the testbench).
+LINE_FLAGS = ["--coverage-line", "dv/coverage/fv_cov.vlt"]
 VERILATOR_RUN = ["+verilator+rand+reset+2"]
 COVERAGE_FILE = "coverage.dat"
 COVERAGE_FAILED = "coverage_failed.dat"
+# The whole encoder's generated C++ builds in minutes at -O0, where Verilator's default
+# optimization takes over twenty on two cores.
 WHOLE_DESIGN_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+TOP_CONFIGS = ("multicam", "sensor")
 
 FAIL_PATTERNS = re.compile(r"%Error|%Fatal|TEST FAILED|Assertion failed|[Aa]ssertion error")
 
@@ -103,7 +137,7 @@ def parse_list(path):
             if len(fields) < 6:
                 raise ValueError(f"{path}:{lineno}: expected at least 6 fields")
             test = Test(lineno, fields)
-            if test.kind not in ("sv", "cmd"):
+            if test.kind not in ("sv", "cmd", "top"):
                 raise ValueError(f"{path}:{lineno}: unknown kind '{test.kind}'")
             if not re.fullmatch(r"[0-9]+", test.seed):
                 raise ValueError(f"{path}:{lineno}: seed '{test.seed}' is not a number")
@@ -113,6 +147,12 @@ def parse_list(path):
                 raise ValueError(f"{path}:{lineno}: test '{test.name}' listed twice")
             if test.kind == "cmd" and not test.args:
                 raise ValueError(f"{path}:{lineno}: cmd test without a command")
+            if test.kind == "top" and test.config not in TOP_CONFIGS:
+                raise ValueError(f"{path}:{lineno}: top test config '{test.config}' is not one "
+                                 f"of {', '.join(TOP_CONFIGS)}")
+            if test.kind == "top" and test.config not in os.path.basename(test.filelist):
+                raise ValueError(f"{path}:{lineno}: file list {test.filelist} is not one of "
+                                 f"config {test.config}")
             names.add(test.name)
             tests.append(test)
     return tests
@@ -131,8 +171,13 @@ def parse_known_fail(path):
     return names
 
 
+PEAK_MB = {}  # log path: peak resident size in MB of the largest process of the command
+
+
 def run_logged(cmd, log_path, timeout, env=None, shell=False):
-    """Run cmd from the repository root into log_path; return (exit code or None, seconds)."""
+    """Run cmd from the repository root into log_path; return (exit code or None, seconds).
+    The peak resident size of its largest process (as /usr/bin/time -v reports it, from
+    wait4) goes to PEAK_MB[log_path]."""
     start = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as log:
         log.write(("$ " + (cmd if shell else " ".join(cmd))) + "\n")
@@ -140,12 +185,18 @@ def run_logged(cmd, log_path, timeout, env=None, shell=False):
         proc = subprocess.Popen(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
                                 stdin=subprocess.DEVNULL, env=env, shell=shell,
                                 start_new_session=True)
-        try:
-            code = proc.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(proc.pid, signal.SIGKILL)
-            proc.wait()
-            code = None
+        code = None
+        while True:
+            pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                proc.returncode = code = os.waitstatus_to_exitcode(status)
+                PEAK_MB[log_path] = usage.ru_maxrss // 1024
+                break
+            if time.monotonic() - start > timeout:
+                os.killpg(proc.pid, signal.SIGKILL)
+                proc.wait()
+                break
+            time.sleep(0.2)
     return code, time.monotonic() - start
 
 
@@ -164,101 +215,177 @@ def judge(test, log_path, code):
     return None
 
 
-BUILD_LOCKS = {}
-BUILD_RESULTS = {}
-BUILD_GUARD = threading.Lock()
-BUILD_USERS = {}  # shared sv build folder: tests of this run that have not finished
-BUILD_KEEP = set()  # shared sv build folders with a failed test: kept
-
-
-def count_users(tests):
-    """Count the tests of this run that use each shared sv build."""
-    for test in tests:
-        if test.kind == "sv":
-            BUILD_USERS[build_dir(test)] = BUILD_USERS.get(build_dir(test), 0) + 1
-
-
-def release_build(test, passed):
-    """After a test: delete the generated C++ and objects it no longer needs."""
-    if test.kind != "sv":
-        if passed:
-            for sub in ("obj", "model"):
-                shutil.rmtree(os.path.join(test.dir, sub), ignore_errors=True)
-        return
-    bdir = build_dir(test)
-    with BUILD_GUARD:
-        if not passed:
-            BUILD_KEEP.add(bdir)
-        BUILD_USERS[bdir] -= 1
-        last = BUILD_USERS[bdir] == 0 and bdir not in BUILD_KEEP
-    if last:
-        shutil.rmtree(os.path.join(bdir, "obj"), ignore_errors=True)
+def shared_key(test):
+    """The key of the shared build of an sv or top test, None for a cmd test."""
+    if test.kind == "sv":
+        return ("sv", test.config, test.top, test.filelist)
+    if test.kind == "top":
+        return ("top", test.top, test.filelist, "line" if TOP_LINE else "noline")
+    return None
 
 
 def build_dir(test):
-    """The shared build folder of the tests with this config, top module and file list."""
-    key = f"{test.top}.{test.config}.{test.filelist.replace('/', '_')}"
-    return os.path.join(BUILD_ROOT, "_build", key)
+    """The shared build folder of the tests with this key."""
+    if test.kind == "top":
+        name = f"{test.top}.{test.filelist.replace('/', '_')}.{shared_key(test)[3]}"
+    else:
+        name = f"{test.top}.{test.config}.{test.filelist.replace('/', '_')}"
+    return os.path.join(BUILD_ROOT, "_build", name)
 
 
-def build_shared(test, build_timeout):
-    """Build once per (config, top, file list); later tests reuse the result."""
-    key = (test.config, test.top, test.filelist)
-    with BUILD_GUARD:
-        lock = BUILD_LOCKS.setdefault(key, threading.Lock())
-    with lock:
-        if key not in BUILD_RESULTS:
-            BUILD_RESULTS[key] = build_sv(test, build_timeout)
-    return BUILD_RESULTS[key]
+def whole_design(test):
+    """Tests whose build is the whole encoder (a config other than none)."""
+    return test.kind == "top" or (test.kind == "sv" and test.config != "none")
 
 
-def build_sv(test, build_timeout):
+class Builds:
+    """Shared builds: each made once per run under its lock; a folder's obj/ is deleted once
+    every test of the run that uses it has passed."""
+
+    def __init__(self, tests, opts):
+        self.opts = opts
+        self.guard = threading.Lock()
+        self.locks = {}
+        self.results = {}
+        self.users = {}
+        self.keep = set()
+        for test in tests:
+            key = shared_key(test)
+            if key:
+                self.users[key] = self.users.get(key, 0) + 1
+
+    def get(self, test, maker):
+        """Make the build of test's key once; return None on success, else the reason."""
+        key = shared_key(test)
+        with self.guard:
+            lock = self.locks.setdefault(key, threading.Lock())
+        with lock:
+            if key not in self.results:
+                self.results[key] = maker(test, self.opts)
+        return self.results[key]
+
+    def release(self, test, passed):
+        """After a test: delete the generated C++ and objects it no longer needs."""
+        key = shared_key(test)
+        if key is None:
+            if passed:
+                for sub in ("obj", "model"):
+                    shutil.rmtree(os.path.join(test.dir, sub), ignore_errors=True)
+            return
+        with self.guard:
+            if not passed:
+                self.keep.add(key)
+            self.users[key] -= 1
+            last = self.users[key] == 0 and key not in self.keep
+        if last:
+            shutil.rmtree(os.path.join(build_dir(test), "obj"), ignore_errors=True)
+
+
+MODEL_LOCK = threading.Lock()
+MODEL_RESULT = []
+
+
+def build_model(opts):
+    """Build the reference model library once (flock: other runners may share the folder)."""
+    with MODEL_LOCK:
+        if MODEL_RESULT:
+            return MODEL_RESULT[0]
+        os.makedirs(MODEL_BUILD, exist_ok=True)
+        cmd = (f"flock {MODEL_BUILD}/.lock make -s --no-print-directory -C dv/model lib "
+               f"BUILD_DIR={MODEL_BUILD} -j{opts.build_jobs}")
+        code, _ = run_logged(cmd, os.path.join(MODEL_BUILD, "build.log"), opts.build_timeout,
+                             shell=True)
+        reason = None
+        if code is None:
+            reason = "reference model build timeout"
+        elif code != 0:
+            reason = f"reference model build failed (see {MODEL_BUILD}/build.log)"
+        MODEL_RESULT.append(reason)
+        return reason
+
+
+def build_sv(test, opts):
     """Build an sv test; return None on success, else the reason."""
     bdir = build_dir(test)
     os.makedirs(bdir, exist_ok=True)
-    cmd = list(VERILATOR_BUILD)
+    cmd = list(VERILATOR_BUILD) + (LINE_FLAGS if LINE_COVERAGE else [])
     if test.config != "none":
         cfg_list = os.path.join("rtl", f"fv_venc_{test.config}.f")
         if not os.path.exists(os.path.join(ROOT, cfg_list)):
             return f"no design file list {cfg_list}"
-        cmd += ["-f", cfg_list, f"+define+FV_CFG_{test.config.upper()}"]
-        # The whole encoder's generated C++ builds in minutes at -O0, where Verilator's default
-        # optimization takes over twenty on two cores; the top-level tests are short runs.
-        cmd += ["-MAKEFLAGS", WHOLE_DESIGN_OPT]
+        cmd += ["-j", str(opts.build_jobs), "-f", cfg_list,
+                f"+define+FV_CFG_{test.config.upper()}", "-MAKEFLAGS", WHOLE_DESIGN_OPT]
+    else:
+        cmd += ["-j", "1"]
+        if UNIT_OPT:
+            cmd += ["-MAKEFLAGS", f"OPT_FAST={UNIT_OPT} OPT_SLOW={UNIT_OPT} "
+                    f"OPT_GLOBAL={UNIT_OPT}"]
     if not os.path.exists(os.path.join(ROOT, test.filelist)):
         return f"no file list {test.filelist}"
     cmd += ["-f", test.filelist, "--top-module", test.top,
             "-Mdir", os.path.join(bdir, "obj"), "-o", "sim"]
-    code, _ = run_logged(cmd, os.path.join(bdir, "build.log"), build_timeout)
+    code, _ = run_logged(cmd, os.path.join(bdir, "build.log"), opts.build_timeout)
     if code is None:
-        return f"build timeout after {build_timeout} s"
+        return f"build timeout after {opts.build_timeout} s"
     if code != 0:
         return "build failed"
     return None
 
 
-def run_test(test, build_timeout, run_timeout):
-    """Build and run one test; return (name, reason or None, seconds)."""
+def build_top(test, opts):
+    """Build the shared whole-encoder model of a top test; return None or the reason."""
+    reason = build_model(opts)
+    if reason:
+        return reason
+    bdir = build_dir(test)
+    os.makedirs(bdir, exist_ok=True)
+    if not os.path.exists(os.path.join(ROOT, test.filelist)):
+        return f"no file list {test.filelist}"
+    cmd = list(VERILATOR_BUILD) + ["-j", str(opts.build_jobs), "--coverage-user"]
+    if TOP_LINE and LINE_COVERAGE:
+        cmd += LINE_FLAGS
+    cmd += ["-MAKEFLAGS", WHOLE_DESIGN_OPT, "-CFLAGS", "-std=c++17",
+            "-CFLAGS", "-I" + os.path.join(ROOT, "dv", "model", "include"),
+            "-f", test.filelist, os.path.join(MODEL_BUILD, "model", "libfvm.a"),
+            "--top-module", test.top, "-Mdir", os.path.join(bdir, "obj"), "-o", "sim"]
+    code, _ = run_logged(cmd, os.path.join(bdir, "build.log"), opts.build_timeout)
+    if code is None:
+        return f"build timeout after {opts.build_timeout} s"
+    if code != 0:
+        return "build failed"
+    return None
+
+
+def run_test(test, builds, opts):
+    """Build (if not yet built) and run one test; return (test, reason or None, seconds)."""
     start = time.monotonic()
     os.makedirs(test.dir, exist_ok=True)
     for stale in (COVERAGE_FILE, COVERAGE_FAILED):
         if os.path.exists(os.path.join(test.dir, stale)):
             os.remove(os.path.join(test.dir, stale))
     log_path = os.path.join(test.dir, "run.log")
-    env = dict(os.environ, FV_SEED=test.seed, FV_CONFIG=test.config, FV_TEST_DIR=test.dir)
-    if test.kind == "sv":
-        reason = build_shared(test, build_timeout)
+    env = dict(os.environ, FV_SEED=test.seed, FV_CONFIG=test.config, FV_TEST_DIR=test.dir,
+               FV_BUILD_JOBS="1", FV_MODEL_BUILD=MODEL_BUILD)
+    if test.kind in ("sv", "top"):
+        reason = builds.get(test, build_top if test.kind == "top" else build_sv)
         if reason:
             return test, reason + f" (see {os.path.relpath(build_dir(test), ROOT)}/build.log)", \
                 time.monotonic() - start
         cmd = [os.path.join(build_dir(test), "obj", "sim")] + VERILATOR_RUN + \
             [f"+verilator+seed+{test.seed}",
-             "+verilator+coverage+file+" + os.path.join(test.dir, COVERAGE_FILE)] + test.args
-        code, _ = run_logged(cmd, log_path, run_timeout, env=env)
+             "+verilator+coverage+file+" + os.path.join(test.dir, COVERAGE_FILE)]
+        if test.kind == "top":
+            cmd += [f"+test_name={test.name}", f"+work={test.dir}"]
+        cmd += test.args
+        code, _ = run_logged(cmd, log_path, opts.run_timeout, env=env)
     else:
-        code, _ = run_logged(" ".join(test.args), log_path, run_timeout, env=env, shell=True)
+        reason = build_model(opts)
+        if reason:
+            return test, reason, time.monotonic() - start
+        code, _ = run_logged(" ".join(test.args), log_path, opts.run_timeout, env=env,
+                             shell=True)
     if code is None:
-        reason = f"timeout after {run_timeout} s"
+        reason = f"timeout after {opts.run_timeout} s"
     else:
         reason = judge(test, log_path, code)
     if reason:
@@ -269,19 +396,144 @@ def run_test(test, build_timeout, run_timeout):
     return test, reason, time.monotonic() - start
 
 
+# The earlier forms of a top-level test's line, which --convert rewrites to kind top.
+OLD_ENC = re.compile(r"(\S+) cmd none - - ([0-9]+) FV_ENV_OPT=-O0 FV_ENV_LINE=0 sh "
+                     r"dv/tests/fv_env_run\.sh (\S+) tb_fv_venc_top "
+                     r"dv/tests/fv_venc_enc_(multicam|sensor)\.f ([0-9]+)((?: \S+)*)")
+OLD_SV = re.compile(r"(\S+) sv (multicam|sensor) tb_fv_venc_top dv/tests/fv_venc_top_test\.f "
+                    r"([0-9]+)((?: \S+)*)")
+
+
+def convert(path):
+    """Rewrite the lines of the earlier top-level forms of a list in place; return the count."""
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.read().splitlines()
+    count = 0
+    for index, line in enumerate(lines):
+        text = " ".join(line.split())
+        enc = OLD_ENC.fullmatch(text)
+        old = OLD_SV.fullmatch(text)
+        if enc and enc.group(1) == enc.group(3) and enc.group(2) == enc.group(5):
+            name, seed, cfg, args = enc.group(1), enc.group(2), enc.group(4), enc.group(6)
+        elif old:
+            name, cfg, seed, args = old.groups()
+        else:
+            continue
+        lines[index] = (f"{name} top {cfg} tb_fv_venc_top dv/tests/fv_venc_enc_{cfg}.f "
+                        f"{seed}{args}")
+        count += 1
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return count
+
+
+class Scheduler:
+    """Worker threads that take the first ready task (by priority, then list order) whose
+    cores are free; a task waits for the tasks it depends on."""
+
+    def __init__(self, workers, cores):
+        self.workers = workers
+        self.cores = cores
+        self.free = cores
+        self.cond = threading.Condition()
+        self.pending = []
+        self.done = set()
+
+    def add(self, ident, prio, cores, func, deps=()):
+        self.pending.append((prio, len(self.pending), ident, min(cores, self.cores), func,
+                             tuple(deps)))
+
+    def _next(self):
+        ready = [t for t in self.pending if all(d in self.done for d in t[5])]
+        ready.sort()
+        for task in ready:
+            if task[3] <= self.free:
+                return task
+        return None
+
+    def _worker(self):
+        while True:
+            with self.cond:
+                while True:
+                    if not self.pending:
+                        return
+                    task = self._next()
+                    if task:
+                        break
+                    self.cond.wait()
+                self.pending.remove(task)
+                self.free -= task[3]
+            try:
+                task[4]()
+            finally:
+                with self.cond:
+                    self.free += task[3]
+                    self.done.add(task[2])
+                    self.cond.notify_all()
+
+    def start(self):
+        threads = [threading.Thread(target=self._worker, daemon=True)
+                   for _ in range(self.workers)]
+        for thread in threads:
+            thread.start()
+        return threads
+
+
+def use_ccache():
+    """Let every Verilator build of the run (here and in the cmd tests' scripts) compile through
+    ccache when it is installed (Verilator's OBJCACHE): the Verilator runtime objects and the
+    unchanged model files of earlier builds are then compiled once. The cache is build/ccache
+    (CCACHE_DIR overrides it); paths under the repository root are hashed relative to it, so
+    that copies of the tree share entries. FV_CCACHE=0 turns it off."""
+    if os.environ.get("FV_CCACHE", "1") == "0" or not shutil.which("ccache"):
+        return "off"
+    os.environ["OBJCACHE"] = "ccache"
+    os.environ.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
+    os.environ.setdefault("CCACHE_BASEDIR", ROOT)
+    return os.environ["CCACHE_DIR"]
+
+
+def machine():
+    """(cores this process may run on, available memory in MB or None)."""
+    try:
+        cores = len(os.sched_getaffinity(0))
+    except AttributeError:
+        cores = os.cpu_count() or 1
+    avail = None
+    try:
+        with open("/proc/meminfo", encoding="utf-8") as handle:
+            for line in handle:
+                if line.startswith("MemAvailable:"):
+                    avail = int(line.split()[1]) // 1024
+    except OSError:
+        pass
+    return max(1, cores), avail
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.split("\n", 1)[0])
     parser.add_argument("list", nargs="?", default="dv/tests.list", help="test list")
-    parser.add_argument("-j", "--jobs", type=int, default=2, help="tests built at once")
+    parser.add_argument("-j", "--jobs", type=int, default=0,
+                        help="tests run at once (default: the cores, bounded by memory)")
+    parser.add_argument("--cores", type=int, default=0,
+                        help="cores to use (default: the CPUs this process may run on)")
+    parser.add_argument("--build-jobs", type=int, default=2,
+                        help="Verilator -j of a whole-encoder build (at most the cores)")
     parser.add_argument("-k", "--known-fail", default="dv/tests.known_fail",
                         help="file naming the tests whose failure is expected")
     parser.add_argument("-t", "--test", action="append", default=[],
                         help="run only this test (repeatable)")
     parser.add_argument("--build-timeout", type=int, default=900, help="seconds per build")
     parser.add_argument("--run-timeout", type=int, default=600, help="seconds per run")
+    parser.add_argument("--convert", action="store_true",
+                        help="rewrite the list's top-level lines of the earlier forms to kind "
+                        "top, then exit")
     opts = parser.parse_args()
 
     list_path = os.path.join(ROOT, opts.list)
+    if opts.convert:
+        print(f"{convert(list_path)} lines of {opts.list} rewritten to kind top")
+        return 0
     try:
         tests = parse_list(list_path)
     except (OSError, ValueError) as err:
@@ -303,28 +555,75 @@ def main():
     for name in sorted(known - {t.name for t in tests}):
         print(f"NOTE: {name} is in {opts.known_fail} but not in {opts.list}")
 
-    count_users(tests)
+    cores, avail = machine()
+    if opts.cores > 0:
+        cores = opts.cores
+    need = max(WHOLE_BUILD_MB, WHOLE_RUN_MB)
+    jobs = opts.jobs
+    if jobs <= 0:
+        jobs = cores if avail is None else max(1, min(cores, avail // need))
+    opts.build_jobs = max(1, min(opts.build_jobs, cores))
+    print(f"run_tests: {len(tests)} tests, {jobs} at once on {cores} cores "
+          f"({'unknown' if avail is None else avail} MB available, {need} MB per whole-encoder "
+          f"job); whole-encoder builds at -j {opts.build_jobs}", flush=True)
+
+    cache = use_ccache()
+    print(f"run_tests: compiler cache {cache}", flush=True)
+    builds = Builds(tests, opts)
+    results = queue.Queue()
+    sched = Scheduler(jobs, cores)
+    os.makedirs(BUILD_ROOT, exist_ok=True)
+    # Shared whole-encoder builds first (each one task, holding its build threads' cores);
+    # their tests follow as soon as they are made, then the rest in list order.
+    # The other shared builds (unit sv tests) come before the unit tests.
+    first_of = {}
+    for test in tests:
+        key = shared_key(test)
+        if key and key not in first_of:
+            first_of[key] = test
+
+            def make(test=test):
+                start = time.monotonic()
+                reason = builds.get(test, build_top if test.kind == "top" else build_sv)
+                peak = PEAK_MB.get(os.path.join(build_dir(test), "build.log"), 0)
+                print(f"{'BUILT' if reason is None else 'NOT BUILT'}  "
+                      f"{os.path.relpath(build_dir(test), ROOT)} "
+                      f"({time.monotonic() - start:.0f} s, {peak} MB)", flush=True)
+
+            whole = whole_design(test)
+            sched.add(("build",) + key, 0 if whole else 2, opts.build_jobs if whole else 1,
+                      make)
+    for test in tests:
+        deps = [("build",) + shared_key(test)] if shared_key(test) else []
+
+        def job(test=test):
+            try:
+                results.put(run_test(test, builds, opts))
+            except Exception as err:  # a runner fault fails the test, never hangs the run
+                results.put((test, f"runner error: {err!r}", 0.0))
+
+        sched.add(("test", test.name), 1 if whole_design(test) else 2, 1, job, deps)
+    sched.start()
+
     passed = failed = known_failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, opts.jobs)) as pool:
-        futures = [pool.submit(run_test, t, opts.build_timeout, opts.run_timeout)
-                   for t in tests]
-        for future in concurrent.futures.as_completed(futures):
-            test, reason, seconds = future.result()
-            release_build(test, reason is None)
-            expected = test.name in known
-            if reason is None and expected:
-                passed += 1
-                print(f"PASS       {test.name} ({seconds:.0f} s): listed as a known failure "
-                      f"in {opts.known_fail} but passed", flush=True)
-            elif reason is None:
-                passed += 1
-                print(f"PASS       {test.name} ({seconds:.0f} s)", flush=True)
-            elif expected:
-                known_failed += 1
-                print(f"KNOWN FAIL {test.name} ({seconds:.0f} s): {reason}", flush=True)
-            else:
-                failed += 1
-                print(f"FAIL       {test.name} ({seconds:.0f} s): {reason}", flush=True)
+    for _ in tests:
+        test, reason, seconds = results.get()
+        builds.release(test, reason is None)
+        seconds = f"{seconds:.0f} s, {PEAK_MB.get(os.path.join(test.dir, 'run.log'), 0)} MB"
+        expected = test.name in known
+        if reason is None and expected:
+            passed += 1
+            print(f"PASS       {test.name} ({seconds}): listed as a known failure "
+                  f"in {opts.known_fail} but passed", flush=True)
+        elif reason is None:
+            passed += 1
+            print(f"PASS       {test.name} ({seconds})", flush=True)
+        elif expected:
+            known_failed += 1
+            print(f"KNOWN FAIL {test.name} ({seconds}): {reason}", flush=True)
+        else:
+            failed += 1
+            print(f"FAIL       {test.name} ({seconds}): {reason}", flush=True)
     if known_failed:
         print(f"{known_failed} known failures (not counted), listed in {opts.known_fail}")
     print(f"{passed} passed, {failed} failed")

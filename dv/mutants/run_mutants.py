@@ -26,6 +26,7 @@ Standard library only; run from the repository root.
 import argparse
 import concurrent.futures
 import os
+import queue
 import re
 import shutil
 import subprocess
@@ -33,6 +34,9 @@ import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.dont_write_bytecode = True  # no __pycache__ in the source tree
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+import run_tests  # noqa: E402  (the runner's machine figures and scheduler)
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 COPY_DIRS = ("rtl", "dv", "lint", "sw")
 ROWS = 30
@@ -72,13 +76,15 @@ def read_table(path):
 
 
 def list_tests(src):
-    """Names of the tests of the tree's dv/tests.list."""
-    names = set()
+    """Kinds of the tests of the tree's dv/tests.list, by name."""
+    kinds = {}
     with open(os.path.join(src, "dv", "tests.list"), encoding="utf-8") as handle:
         for line in handle:
             if line.strip() and not line.startswith("#"):
-                names.add(line.split()[0])
-    return names
+                fields = line.split()
+                whole = fields[1] == "top" or (fields[1] == "sv" and fields[2] != "none")
+                kinds[fields[0]] = "whole" if whole else "unit"
+    return kinds
 
 
 def make_copy(src, dest):
@@ -105,11 +111,19 @@ def apply(row, dest):
     return None
 
 
-def run_test(test, dest, opts):
+def run_test(test, dest, opts, cores=1):
     """Run one test of the copy's list; return (runner's PASS/FAIL line, run log text)."""
-    build = os.path.join(dest, "build")
-    env = dict(os.environ, FV_BUILD_ROOT=build, TMPDIR=os.environ.get("TMPDIR", "/tmp"))
-    cmd = [sys.executable, os.path.join(dest, "dv", "run_tests.py"), "-j", "1", "-k",
+    build = os.path.join(dest, "build", "tests")
+    # No line and branch points (the judgement needs none); the reference model library is
+    # built once for every copy (its sources are not mutated).
+    env = dict(os.environ, FV_BUILD_ROOT=build, TMPDIR=os.environ.get("TMPDIR", "/tmp"),
+               FV_COVERAGE_LINE="0", FV_MODEL_BUILD=os.path.join(opts.out, "_model"),
+               CCACHE_DIR=os.environ.get("CCACHE_DIR", os.path.join(ROOT, "build", "ccache")))
+    env.pop("CCACHE_BASEDIR", None)  # the copy's runner hashes paths relative to the copy
+    if opts.opt:
+        env["FV_OPT"] = opts.opt
+    cmd = [sys.executable, os.path.join(dest, "dv", "run_tests.py"), "-j", "1",
+           "--cores", str(cores), "--build-jobs", str(cores), "-k",
            "/dev/null", "-t", test, "--build-timeout", str(opts.build_timeout),
            "--run-timeout", str(opts.run_timeout)]
     runner_log = os.path.join(dest, f"runner_{test}.log")
@@ -155,7 +169,7 @@ def judge(row, verdict, text):
     return "NO KILL", "no failure message of the test: " + reason
 
 
-def run_mutant(row, opts, known):
+def run_mutant(row, opts, known, cores=1):
     """Copy, plant, run and judge one mutant; return (row, status, detail, seconds)."""
     start = time.monotonic()
     if row.test not in known:
@@ -165,7 +179,7 @@ def run_mutant(row, opts, known):
     reason = apply(row, dest)
     if reason:
         return row, "ERROR", reason, time.monotonic() - start
-    verdict, text = run_test(row.test, dest, opts)
+    verdict, text = run_test(row.test, dest, opts, cores)
     status, detail = judge(row, verdict, text)
     if not opts.keep:
         clean(dest)
@@ -194,7 +208,11 @@ def run_baseline(rows, opts):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.split("\n", 1)[0])
-    parser.add_argument("-j", "--jobs", type=int, default=2, help="mutants run at once")
+    parser.add_argument("-j", "--jobs", type=int, default=0,
+                        help="mutants run at once (default: as dv/run_tests.py, the cores "
+                        "bounded by memory)")
+    parser.add_argument("--opt", default="",
+                        help="C++ optimization of the unit-test builds (e.g. -O0)")
     parser.add_argument("-m", "--mutant", action="append", default=[],
                         help="run only this mutant number (repeatable)")
     parser.add_argument("--baseline", action="store_true",
@@ -225,16 +243,36 @@ def main():
     if opts.mutant and len(selected) != len(set(opts.mutant)):
         problems.append("unknown mutant number in -m")
 
+    cores, avail = run_tests.machine()
+    if opts.jobs <= 0:
+        need = max(run_tests.WHOLE_BUILD_MB, run_tests.WHOLE_RUN_MB)
+        opts.jobs = cores if avail is None else max(1, min(cores, avail // need))
+    print(f"run_mutants: {len(selected)} mutants, {opts.jobs} at once on {cores} cores"
+          + (f", C++ at {opts.opt}" if opts.opt else ""), flush=True)
     failed_base = run_baseline(selected, opts) if opts.baseline else 0
     known = list_tests(opts.src)
     counts = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, opts.jobs)) as pool:
-        futures = [pool.submit(run_mutant, r, opts, known) for r in selected]
-        for future in concurrent.futures.as_completed(futures):
-            row, status, detail, seconds = future.result()
-            counts[status] = counts.get(status, 0) + 1
-            print(f"{status:8} {row.num:>2} {row.cls:8} {row.test} ({seconds:.0f} s) "
-                  f"{row.path}: {detail}", flush=True)
+    results = queue.Queue()
+    # A mutant whose killing test runs on the whole encoder holds two cores for its build and
+    # starts first; the unit-test mutants follow in table order, one core each.
+    sched = run_tests.Scheduler(max(1, opts.jobs), max(cores, opts.jobs))
+    for row in selected:
+        whole = known.get(row.test) == "whole"
+        slots = min(2, cores) if whole else 1
+
+        def job(row=row, slots=slots):
+            try:
+                results.put(run_mutant(row, opts, known, slots))
+            except Exception as err:  # a runner fault is an error, never a hang
+                results.put((row, "ERROR", f"runner error: {err!r}", 0.0))
+
+        sched.add(("mutant", row.num), 0 if whole else 1, slots, job)
+    sched.start()
+    for _ in selected:
+        row, status, detail, seconds = results.get()
+        counts[status] = counts.get(status, 0) + 1
+        print(f"{status:8} {row.num:>2} {row.cls:8} {row.test} ({seconds:.0f} s) "
+              f"{row.path}: {detail}", flush=True)
     for problem in problems:
         print(f"ERROR: {problem}")
     if failed_base:

@@ -11,12 +11,14 @@
 # Run from the repository root (as dv/run_tests.py runs cmd tests):
 #   fv_env_run.sh <test name> <top module> <file list> <seed> [--cover FILE] [plusargs...]
 # FV_TEST_DIR (set by the runner) is the test's build folder; the shared build is in
-# FV_ENV_BUILD (default: _fv_env beside it). FV_ENV_LINE=0 leaves out the line and branch points
-# (the whole-encoder builds of the encoding tests: they slow its simulation about fourfold; the
-# RTL's line coverage comes from the unit and the other top-level tests). FV_ENV_OPT, when set (e.g. -O0), is the C++
-# optimization of the Verilator build: the whole-encoder builds of the encoding tests use -O0,
-# which builds in minutes where the default takes over twenty on two cores. Prints
-# "TEST PASSED <name>" last on success.
+# FV_ENV_BUILD (default: _fv_env beside it). FV_MODEL_BUILD (set by the runner) is the folder of
+# the model library, built there under a lock on it (default: the shared build folder).
+# FV_BUILD_JOBS (default 2) is the threads of the builds. FV_ENV_LINE=0 or FV_COVERAGE_LINE=0
+# leaves out the line and branch points. FV_ENV_OPT, when set (e.g. -O0), is the C++
+# optimization of the Verilator build.
+# The top-level tests (tb_fv_venc_top) are the runner's kind top: dv/run_tests.py builds their
+# shared model itself; make perf (dv/tests_perf.list) runs its whole-encoder tests through this
+# script, with FV_ENV_LINE=0 and FV_ENV_OPT=-O1. Prints "TEST PASSED <name>" last on success.
 set -u
 name=$1
 top=$2
@@ -44,24 +46,31 @@ for tool in ffmpeg verilator verilator_coverage flock python3; do
 done
 key=$(echo "${top}_$flist" | tr '/.' '__')
 # Builds with and without line points are kept apart.
-[ "${FV_ENV_LINE:-1}" = 0 ] && key=${key}_noline
+noline=0
+[ "${FV_ENV_LINE:-1}" = 0 ] && noline=1
+[ "${FV_COVERAGE_LINE:-1}" = 0 ] && noline=1
+[ $noline = 1 ] && key=${key}_noline
 obj=$shared/$key
+mdl=${FV_MODEL_BUILD:-$shared}
+jobs=${FV_BUILD_JOBS:-2}
+mkdir -p "$mdl" || exit 1
 (
   flock 9
-  make -s --no-print-directory -C dv/model lib BUILD_DIR="$shared" -j2 || exit 1
+  flock "$mdl/.lock" make -s --no-print-directory -C dv/model lib BUILD_DIR="$mdl" -j"$jobs" \
+    || exit 1
   optf=""
   linecov="--coverage-line dv/coverage/fv_cov.vlt"
-  if [ "${FV_ENV_LINE:-1}" = 0 ]; then
+  if [ $noline = 1 ]; then
     linecov=""
   fi
   if [ -n "${FV_ENV_OPT:-}" ]; then
     optf="OPT_FAST=$FV_ENV_OPT OPT_SLOW=$FV_ENV_OPT OPT_GLOBAL=$FV_ENV_OPT"
   fi
-  verilator --binary --timing --assert --x-assign unique --x-initial unique -j 2 \
+  verilator --binary --timing --assert --x-assign unique --x-initial unique -j "$jobs" \
     --timescale 1ns/1ps -Wno-ZERODLY --coverage-user ${linecov} \
     ${optf:+-MAKEFLAGS "$optf"} \
     -CFLAGS -std=c++17 -CFLAGS "-I$root/dv/model/include" \
-    -f "$flist" "$shared/model/libfvm.a" --top-module "$top" -Mdir "$obj" -o sim \
+    -f "$flist" "$mdl/model/libfvm.a" --top-module "$top" -Mdir "$obj" -o sim \
     > "$obj.build.log" 2>&1 || { tail -n 40 "$obj.build.log"; exit 1; }
 ) 9> "$shared/lock" || fail "build failed (log $obj.build.log)"
 rm -f "$out/coverage.dat"
