@@ -53,14 +53,21 @@ datapath signal has one.
 The run
 -------
 
-``make mutants`` runs ``dv/mutants/run_mutants.py -j 2`` (Python standard library only). It
-handles each row in turn:
+``make mutants`` runs ``dv/mutants/run_mutants.py`` (Python standard library only) at the test
+runner's job count (the cores it may use, bounded by memory; ``JOBS`` sets it). A mutant whose
+killing test runs on the whole encoder holds two cores and starts first. Each mutant:
 
 1. It copies ``rtl/``, ``dv/``, ``lint/`` and ``sw/`` to ``build/mutants/<n>/``.
 2. It replaces the old text with the new text in the copy. The mutant cannot be run, and counts
    as an error, when the old text occurs other than exactly once.
 3. In the copy it runs ``dv/run_tests.py -j 1 -k /dev/null -t <test>``, with the build folder
-   ``build/mutants/<n>/build``, a 900 s build limit and a 1,200 s run limit.
+   ``build/mutants/<n>/build/tests``, a 900 s build limit and a 1,200 s run limit. The builds
+   carry no line and branch points (``FV_COVERAGE_LINE=0``: the judgement does not read
+   coverage), the reference model library is built once for all copies
+   (``build/mutants/_model``; the mutants change rtl/ only), and every compile goes through the
+   runner's ccache (``build/ccache``), so that Verilator's runtime objects and the generated
+   files of the unchanged modules are compiled once. ``MUTANT_OPT=--opt=-O0`` builds the
+   unit tests' C++ at -O0.
 4. It judges the result from the runner's line and from the test's run log.
 
 The judgement is one of these:

@@ -17,6 +17,16 @@ registered
 exists (not yet registered)
     The test exists and runs by hand; it is not in ``dv/tests.list`` yet.
 
+The runner (dv/run_tests.py) runs the tests of a list at once on the cores it may use, bounded
+by memory, and makes each shared build once per run, under a lock, before its tests. The
+top-level tests on tb_fv_venc_top (register, descriptor, reset-under-traffic and encoding tests)
+are of kind ``top``: one whole-encoder model per configuration, built with ``FV_TB_ENC`` from
+``dv/tests/fv_venc_enc_<config>.f`` (C++ at -O1) with covergroups, serves all of them, and
+``+fv_test=<x>`` chooses the test. The reset smoke tests ``fv_venc_reset_*`` keep their own
+harness (tb_fv_venc_reset) and build: it drives the AXI response payloads at random while their
+valids stay low, where tb_fv_venc_top serves the AXI port with the memory agent, and its test
+class is written against that harness's interface.
+
 Every top-level test builds with ``--x-assign unique --x-initial unique``, runs with
 ``+verilator+rand+reset+2`` and a fixed seed, has a cycle watchdog and asserts its results;
 assertions (bound checkers in ``dv/assert``) are on in every run. Expected values come from the
@@ -628,7 +638,7 @@ Run once every unit runs at the top level.
      - make mutants (dv/mutants/mutants.tsv, doc/mutants.rst)
      - ``mutants``
      - make
-     - exists (not yet in CI)
+     - exists (in CI)
    * - Layout of the smallest configuration: routed, no DRC, no negative slack at both corners;
        gate-level reset check in Icarus
      - make pnr
@@ -645,9 +655,13 @@ Coverage
 build folder, as for the runner). CI runs it after ``make test``.
 
 Instrumentation
-    Every Verilator build of the tests has ``--coverage-line``: the sv builds of dv/run_tests.py,
-    the DPI-C unit tests (dv/unit/tq/fv_ut_dpi_run.sh) and the environment and encoding tests
-    (dv/tests/fv_env_run.sh, which also keeps ``--coverage-user`` for the covergroups).
+    The unit and sv builds of the tests have ``--coverage-line``: the sv builds of
+    dv/run_tests.py (the reset smoke tests' whole-encoder builds included), the DPI-C unit tests
+    (dv/unit/tq/fv_ut_dpi_run.sh) and the environment self-tests (dv/tests/fv_env_run.sh, which
+    also keeps ``--coverage-user`` for the covergroups). The shared whole-encoder models of the
+    kind ``top`` tests carry the covergroups (``--coverage-user``) and no line points: line
+    points slow the whole encoder's simulation about fourfold, and the RTL's line and branch
+    figures come from the unit tests and the reset smoke tests.
     dv/coverage/fv_cov.vlt turns coverage off for dv/ and Verilator's standard library, so that
     only the RTL carries line and branch points. Toggle coverage is not collected: the
     requirements ask for lines and branches. Each run writes ``coverage.dat`` into its test

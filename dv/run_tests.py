@@ -17,7 +17,7 @@ kind top: a top-level test on the shared whole-encoder model of its configuratio
           the reference model's DPI-C package and the testbench, and the plusargs choose the
           test (+fv_test=<x>). The runner builds the reference model library once
           (build/tests/_model), then each (top module, file list) once, under a lock, before any
-          of its tests (build/tests/_build/<top>.<file list>.<variant>/), at -O0 with
+          of its tests (build/tests/_build/<top>.<file list>.<variant>/), at -O1 (TOP_OPT) with
           covergroups (--coverage-user) and without line points (variant noline; FV_TOP_LINE=1
           adds them, variant line). The run gets +test_name=<name> and +work=<test folder>
           besides the seed and the plusargs, as dv/tests/fv_env_run.sh gives them.
@@ -80,11 +80,14 @@ LINE_COVERAGE = os.environ.get("FV_COVERAGE_LINE", "1") != "0"
 TOP_LINE = os.environ.get("FV_TOP_LINE", "0") == "1"
 UNIT_OPT = os.environ.get("FV_OPT", "")
 
-# Peak resident sizes (MB, /usr/bin/time -v) of one whole-encoder build (Verilator and the -O0
-# C++ compile of tb_fv_venc_top with FV_TB_ENC, multi-camera) and one whole-encoder run (the
-# largest encoding test); the job count is bounded by the available memory over the larger.
-WHOLE_BUILD_MB = 2600
-WHOLE_RUN_MB = 600
+# Peak resident sizes (MB, of the largest process, as /usr/bin/time -v reports them) of one
+# whole-encoder build (Verilator, then the C++ compile at TOP_OPT of tb_fv_venc_top with
+# FV_TB_ENC, multi-camera: 1,209 MB; 1,094 MB at -O0) and one whole-encoder run (every encoding
+# test: 67 to 68 MB); the job count is bounded by the available memory over the larger. A
+# whole-encoder build holds one job's share per build thread: the reset smoke tests' builds
+# with line points (2,218 MB peak) hold two.
+WHOLE_BUILD_MB = 1210
+WHOLE_RUN_MB = 70
 
 VERILATOR_BUILD = [
     "verilator", "--binary", "--timing", "--assert",
@@ -102,8 +105,13 @@ VERILATOR_RUN = ["+verilator+rand+reset+2"]
 COVERAGE_FILE = "coverage.dat"
 COVERAGE_FAILED = "coverage_failed.dat"
 # The whole encoder's generated C++ builds in minutes at -O0, where Verilator's default
-# optimization takes over twenty on two cores.
+# optimization takes over twenty on two cores: the reset smoke tests (sv, short runs) build so.
 WHOLE_DESIGN_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# The shared top-level models: -O1 for the code that runs every cycle and Verilator's runtime,
+# -O0 for the once-run construction code. Against -O0 everywhere it doubles the build's compile
+# time (372 s against 176 s of CPU, multi-camera) and runs the simulation 4.8 times faster
+# (fv_venc_enc_ipp_multicam: 4.7 s against 22.3 s of CPU).
+TOP_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 TOP_CONFIGS = ("multicam", "sensor")
 
 FAIL_PATTERNS = re.compile(r"%Error|%Fatal|TEST FAILED|Assertion failed|[Aa]ssertion error")
@@ -344,7 +352,7 @@ def build_top(test, opts):
     cmd = list(VERILATOR_BUILD) + ["-j", str(opts.build_jobs), "--coverage-user"]
     if TOP_LINE and LINE_COVERAGE:
         cmd += LINE_FLAGS
-    cmd += ["-MAKEFLAGS", WHOLE_DESIGN_OPT, "-CFLAGS", "-std=c++17",
+    cmd += ["-MAKEFLAGS", TOP_OPT, "-CFLAGS", "-std=c++17",
             "-CFLAGS", "-I" + os.path.join(ROOT, "dv", "model", "include"),
             "-f", test.filelist, os.path.join(MODEL_BUILD, "model", "libfvm.a"),
             "--top-module", test.top, "-Mdir", os.path.join(bdir, "obj"), "-o", "sim"]

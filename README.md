@@ -65,19 +65,27 @@ CBR / VBR regulators are built in the units but not yet exercised at the top lev
 
 The test command is
 
-    make lint test elab coverage formal
+    make lint test elab coverage formal mutants
 
 (`make lint`: Verilator `-Wall`, slang and the Verible format check on both configurations;
 `make test`: the tests of `dv/tests.list`, failures listed in `dv/tests.known_fail` reported but
 not counted; `make elab`: the Yosys elaboration check of both configurations; `make coverage`:
 line and branch coverage of `rtl/` against 90% and the cover points of
 `dv/coverage/fv_venc_enc_cov.bins`, from the data `make test` leaves; `make formal`: the
-SymbiYosys proofs of `dv/formal`). `.ci/run` installs the packages the checks use (ffmpeg,
-python3-docutils, perl, python3-click) and runs the same command. `make mutants` runs the 30
-deliberate one-line faults of `dv/mutants` (doc/mutants.rst), each in a copy of the tree against
-its killing test; `make perf` runs the 1280x720 measurements of `dv/tests_perf.list`;
-`make synth` runs ASAP7 synthesis and slow-corner timing through the OpenROAD flow scripts
-(`FLOW_HOME`), for the top level or, with `SYNTH_TOP`, `SYNTH_F` and `SYNTH_SDC`, one unit.
+SymbiYosys proofs of `dv/formal`; `make mutants`: the 30 deliberate one-line faults of
+`dv/mutants` (doc/mutants.rst), each in a copy of the tree against its killing test).
+`.ci/run` installs the packages the checks use (ffmpeg, python3-docutils, perl, python3-click,
+ccache), runs the same targets, prints each one's wall time and, last, the test runner's
+`N passed, N failed`, and exits non-zero when any target fails.
+
+`make test` (`dv/run_tests.py`) runs as many tests at once as it has cores (those `taskset`
+leaves it), bounded by the available memory over the peak resident size of one whole-encoder
+build or run; `JOBS=<n>` sets the count. Every top-level test on `tb_fv_venc_top` shares one
+whole-encoder model per configuration, built once per run before its tests; every Verilator
+build compiles through ccache (`build/ccache`). `make perf` runs the 1280x720 measurements of
+`dv/tests_perf.list`; `make synth` runs ASAP7 synthesis and slow-corner timing through the
+OpenROAD flow scripts (`FLOW_HOME`), for the top level or, with `SYNTH_TOP`, `SYNTH_F` and
+`SYNTH_SDC`, one unit.
 
 ## Measured results
 
