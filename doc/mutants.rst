@@ -60,7 +60,8 @@ killing test runs on the whole encoder holds two cores and starts first. Each mu
 1. It copies ``rtl/``, ``dv/``, ``lint/`` and ``sw/`` to ``build/mutants/<n>/``.
 2. It replaces the old text with the new text in the copy. The mutant cannot be run, and counts
    as an error, when the old text occurs other than exactly once.
-3. In the copy it runs ``dv/run_tests.py -j 1 -k /dev/null -t <test>``, with the build folder
+3. In the copy it runs ``dv/run_tests.py -j <cores> -k /dev/null -t <test>`` (one core, two for a
+   whole-encoder test), with the build folder
    ``build/mutants/<n>/build/tests``, a 900 s build limit and a 1,200 s run limit. The builds
    carry no line and branch points (``FV_COVERAGE_LINE=0``: the judgement does not read
    coverage), the reference model library is built once for all copies

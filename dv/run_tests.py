@@ -37,7 +37,9 @@ the peak resident sizes of one whole-encoder build and one whole-encoder run (WH
 WHOLE_RUN_MB, measured with /usr/bin/time -v); -j sets the count. A test holds one core while it
 runs; a whole-encoder build holds as many as its Verilator -j (--build-jobs, default two, at
 most the cores), so that tests times build threads never exceed the cores. Shared builds start
-first, the tests of a shared build as soon as it is made, then the other tests in list order.
+first, the tests of a shared build as soon as it is made, then the other tests, the longest of
+the last run in this build folder first (build/tests/_durations.txt), else those that build RTL
+with the reference model first.
 
 Every test runs from the repository root with FV_TEST_DIR set to its build folder. A test passes
 when it exits 0, prints no '%Error', '%Fatal', 'TEST FAILED' or assertion message, and the last
@@ -501,6 +503,41 @@ def use_ccache():
     return os.environ["CCACHE_DIR"]
 
 
+BUILDS_RTL = re.compile(r"fv_ut_dpi_run\.sh|fv_env_run\.sh")
+
+
+def order_key(test, last):
+    """Start order of a test once its build is made: whole-encoder tests first, then the
+    longest first by the durations of the last run in this build folder; without them, the
+    tests that build RTL with the reference model (the longer unit tests) before the rest, each
+    group in list order."""
+    if whole_design(test):
+        group = 1
+    else:
+        group = 2 if BUILDS_RTL.search(" ".join(test.args)) else 3
+    return (group, -last.get(test.name, 0.0))
+
+
+def read_durations(path):
+    """Seconds per test of the last run (build/tests/_durations.txt), or nothing."""
+    last = {}
+    try:
+        with open(path, encoding="utf-8") as handle:
+            for line in handle:
+                fields = line.split()
+                if len(fields) == 2:
+                    last[fields[0]] = float(fields[1])
+    except (OSError, ValueError):
+        return {}
+    return last
+
+
+def write_durations(path, last):
+    with open(path, "w", encoding="utf-8") as handle:
+        for name in sorted(last):
+            handle.write(f"{name} {last[name]:.0f}\n")
+
+
 def machine():
     """(cores this process may run on, available memory in MB or None)."""
     try:
@@ -570,20 +607,28 @@ def main():
     jobs = opts.jobs
     if jobs <= 0:
         jobs = cores if avail is None else max(1, min(cores, avail // need))
+    # Cores in use at once: a test holds one, a whole-encoder build one per build thread; with
+    # fewer jobs than cores (memory) the jobs bound them too, so that a build thread's memory is
+    # one job's share.
+    machine_cores = cores
+    cores = min(cores, jobs)
     opts.build_jobs = max(1, min(opts.build_jobs, cores))
-    print(f"run_tests: {len(tests)} tests, {jobs} at once on {cores} cores "
+    print(f"run_tests: {len(tests)} tests, {jobs} at once on {machine_cores} cores "
           f"({'unknown' if avail is None else avail} MB available, {need} MB per whole-encoder "
-          f"job); whole-encoder builds at -j {opts.build_jobs}", flush=True)
+          f"job); whole-encoder builds at -j {opts.build_jobs}; at most {cores} threads",
+          flush=True)
 
     cache = use_ccache()
     print(f"run_tests: compiler cache {cache}", flush=True)
     builds = Builds(tests, opts)
     results = queue.Queue()
+    durations = os.path.join(BUILD_ROOT, "_durations.txt")
+    last = read_durations(durations)
     sched = Scheduler(jobs, cores)
     os.makedirs(BUILD_ROOT, exist_ok=True)
     # Shared whole-encoder builds first (each one task, holding its build threads' cores);
-    # their tests follow as soon as they are made, then the rest in list order.
-    # The other shared builds (unit sv tests) come before the unit tests.
+    # their tests follow as soon as they are made, then the rest (order_key); the shared builds
+    # of the unit sv tests come before those tests.
     first_of = {}
     for test in tests:
         key = shared_key(test)
@@ -599,8 +644,8 @@ def main():
                       f"({time.monotonic() - start:.0f} s, {peak} MB)", flush=True)
 
             whole = whole_design(test)
-            sched.add(("build",) + key, 0 if whole else 2, opts.build_jobs if whole else 1,
-                      make)
+            sched.add(("build",) + key, (0, 0.0) if whole else (3, -1e9),
+                      opts.build_jobs if whole else 1, make)
     for test in tests:
         deps = [("build",) + shared_key(test)] if shared_key(test) else []
 
@@ -610,12 +655,13 @@ def main():
             except Exception as err:  # a runner fault fails the test, never hangs the run
                 results.put((test, f"runner error: {err!r}", 0.0))
 
-        sched.add(("test", test.name), 1 if whole_design(test) else 2, 1, job, deps)
+        sched.add(("test", test.name), order_key(test, last), 1, job, deps)
     sched.start()
 
     passed = failed = known_failed = 0
     for _ in tests:
         test, reason, seconds = results.get()
+        last[test.name] = seconds
         builds.release(test, reason is None)
         seconds = f"{seconds:.0f} s, {PEAK_MB.get(os.path.join(test.dir, 'run.log'), 0)} MB"
         expected = test.name in known
@@ -632,6 +678,7 @@ def main():
         else:
             failed += 1
             print(f"FAIL       {test.name} ({seconds}): {reason}", flush=True)
+    write_durations(durations, last)
     if known_failed:
         print(f"{known_failed} known failures (not counted), listed in {opts.known_fail}")
     print(f"{passed} passed, {failed} failed")

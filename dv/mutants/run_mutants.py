@@ -122,7 +122,8 @@ def run_test(test, dest, opts, cores=1):
     env.pop("CCACHE_BASEDIR", None)  # the copy's runner hashes paths relative to the copy
     if opts.opt:
         env["FV_OPT"] = opts.opt
-    cmd = [sys.executable, os.path.join(dest, "dv", "run_tests.py"), "-j", "1",
+    # One test: -j bounds the cores (threads) the copy's runner uses, not a test count.
+    cmd = [sys.executable, os.path.join(dest, "dv", "run_tests.py"), "-j", str(cores),
            "--cores", str(cores), "--build-jobs", str(cores), "-k",
            "/dev/null", "-t", test, "--build-timeout", str(opts.build_timeout),
            "--run-timeout", str(opts.run_timeout)]
@@ -255,7 +256,7 @@ def main():
     results = queue.Queue()
     # A mutant whose killing test runs on the whole encoder holds two cores for its build and
     # starts first; the unit-test mutants follow in table order, one core each.
-    sched = run_tests.Scheduler(max(1, opts.jobs), max(cores, opts.jobs))
+    sched = run_tests.Scheduler(max(1, opts.jobs), max(1, min(cores, opts.jobs)))
     for row in selected:
         whole = known.get(row.test) == "whole"
         slots = min(2, cores) if whole else 1
