@@ -134,7 +134,7 @@ synth:
 # mutant survives without a waiver, is not killed by the test's own check, or cannot be run.
 .PHONY: mutants
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py $(JOBS_FLAG) $(MUTANT_OPT) --out $(BUILD)/mutants
+	$(PYTHON) dv/mutants/run_mutants.py $(JOBS_FLAG) --out $(BUILD)/mutants
 
 clean:
 	rm -rf $(BUILD)

@@ -67,8 +67,8 @@ killing test runs on the whole encoder holds two cores and starts first. Each mu
    coverage), the reference model library is built once for all copies
    (``build/mutants/_model``; the mutants change rtl/ only), and every compile goes through the
    runner's ccache (``build/ccache``), so that Verilator's runtime objects and the generated
-   files of the unchanged modules are compiled once. ``MUTANT_OPT=--opt=-O0`` builds the
-   unit tests' C++ at -O0.
+   files of the unchanged modules are compiled once. As in ``make test``, the unit tests'
+   generated C++ builds at -O0, their build being most of their time.
 4. It judges the result from the runner's line and from the test's run log.
 
 The judgement is one of these:

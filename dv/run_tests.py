@@ -29,7 +29,8 @@ kind cmd: the rest of the line after the seed is a shell command, run from the r
 FV_BUILD_ROOT, when set, replaces build/tests as the build folder (separate builds can then run
 side by side from one tree). Every Verilator build compiles through ccache when it is installed
 (build/ccache; use_ccache below). FV_COVERAGE_LINE=0 leaves the line and branch points out of every
-build (make mutants); FV_OPT (e.g. -O0) sets the C++ optimization of the unit-test builds.
+build (make mutants); FV_OPT (default -O0) sets the C++ optimization of the unit-test builds
+(UNIT_OPT).
 
 Jobs and cores: by default the runner runs as many tests at once as it has cores (the CPUs it
 may run on, so that taskset is obeyed), bounded by the available memory divided by the larger of
@@ -80,7 +81,10 @@ BUILD_ROOT = os.environ.get("FV_BUILD_ROOT") or os.path.join(ROOT, "build", "tes
 MODEL_BUILD = os.environ.get("FV_MODEL_BUILD") or os.path.join(BUILD_ROOT, "_model")
 LINE_COVERAGE = os.environ.get("FV_COVERAGE_LINE", "1") != "0"
 TOP_LINE = os.environ.get("FV_TOP_LINE", "0") == "1"
-UNIT_OPT = os.environ.get("FV_OPT", "")
+# C++ optimization of the unit tests' generated code (OPT_FAST, OPT_SLOW; Verilator's runtime
+# keeps its default and is compiled once through ccache): their builds take most of their time
+# (fv_ime_multicam 480 s of build and 38 s of run, fv_mc_multicam 184 s and 3 s, at -Os).
+UNIT_OPT = os.environ.get("FV_OPT") or "-O0"
 
 # Peak resident sizes (MB, of the largest process, as /usr/bin/time -v reports them) of one
 # whole-encoder build (Verilator, then the C++ compile at TOP_OPT of tb_fv_venc_top with
@@ -326,10 +330,7 @@ def build_sv(test, opts):
         cmd += ["-j", str(opts.build_jobs), "-f", cfg_list,
                 f"+define+FV_CFG_{test.config.upper()}", "-MAKEFLAGS", WHOLE_DESIGN_OPT]
     else:
-        cmd += ["-j", "1"]
-        if UNIT_OPT:
-            cmd += ["-MAKEFLAGS", f"OPT_FAST={UNIT_OPT} OPT_SLOW={UNIT_OPT} "
-                    f"OPT_GLOBAL={UNIT_OPT}"]
+        cmd += ["-j", "1", "-MAKEFLAGS", f"OPT_FAST={UNIT_OPT} OPT_SLOW={UNIT_OPT}"]
     if not os.path.exists(os.path.join(ROOT, test.filelist)):
         return f"no file list {test.filelist}"
     cmd += ["-f", test.filelist, "--top-module", test.top,
@@ -375,7 +376,7 @@ def run_test(test, builds, opts):
             os.remove(os.path.join(test.dir, stale))
     log_path = os.path.join(test.dir, "run.log")
     env = dict(os.environ, FV_SEED=test.seed, FV_CONFIG=test.config, FV_TEST_DIR=test.dir,
-               FV_BUILD_JOBS="1", FV_MODEL_BUILD=MODEL_BUILD)
+               FV_BUILD_JOBS="1", FV_MODEL_BUILD=MODEL_BUILD, FV_OPT=UNIT_OPT)
     if test.kind in ("sv", "top"):
         reason = builds.get(test, build_top if test.kind == "top" else build_sv)
         if reason:

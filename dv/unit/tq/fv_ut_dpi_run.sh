@@ -9,8 +9,8 @@
 #   fv_ut_dpi_run.sh <test name> <top module> <file list> <seed> [plusargs...]
 # FV_TEST_DIR (set by the runner) is the build folder; FV_MODEL_BUILD (set by the runner to its
 # shared library folder; default: the build folder) the BUILD_DIR of the model library;
-# FV_BUILD_JOBS (default 2) the threads of the builds; FV_OPT (e.g. -O0), when set, the C++
-# optimization of the Verilator build.
+# FV_BUILD_JOBS (default 2) the threads of the builds; FV_OPT (the runner sets -O0), when set,
+# the C++ optimization of the generated code.
 set -e
 name=$1
 top=$2
@@ -30,7 +30,7 @@ flock "$mdl/.lock" make -s --no-print-directory -C dv/model lib BUILD_DIR="$mdl"
 linecov="--coverage-line dv/coverage/fv_cov.vlt"
 [ "${FV_COVERAGE_LINE:-1}" = 0 ] && linecov=""
 optf=""
-[ -n "${FV_OPT:-}" ] && optf="OPT_FAST=$FV_OPT OPT_SLOW=$FV_OPT OPT_GLOBAL=$FV_OPT"
+[ -n "${FV_OPT:-}" ] && optf="OPT_FAST=$FV_OPT OPT_SLOW=$FV_OPT"
 verilator --binary --timing --assert --x-assign unique --x-initial unique -j "$jobs" \
   --timescale 1ns/1ps -Wno-ZERODLY ${linecov} ${optf:+-MAKEFLAGS "$optf"} \
   -CFLAGS -std=c++17 -CFLAGS "-I$root/dv/model/include" \
