@@ -107,8 +107,10 @@ and a small frame is mostly pipeline fill and drain.
   slice end (``bin:cg_ring.cp_wrap.start_code``, ``bin:cg_ring.cp_wrap.slice_end``; the ring
   test sizes its ring for a wrap inside 00 00 03). The environment's self-test
   ``fv_env_sb_cover`` hits them against the model alone. Line and branch coverage of the RTL
-  from ``make test``: 98.0% of lines and 99.2% of branches (``make coverage``), every unit folder
-  at 93.6% of lines or more.
+  from ``make test``: 97.5% of lines and 98.8% of branches (``make coverage``, in the
+  clean-clone run of ``.ci/run`` below; the top-level tests on the shared models carry no line
+  points), every unit folder at 93.0% of lines (rtl/ec) and 95.7% of branches (rtl/sched) or
+  more.
 - Clamped-center cover points left_x_frame and top_x_frame: not hit by fv_env_sb_cover; the
   model's search does not produce them on its content (reason in dv/tests/fv_env_cov.bins), and
   they are neither shown reachable nor excluded.
@@ -229,16 +231,43 @@ and removal checks of the unbuffered reset nets wait for the layout flow, syn/st
 Checks not yet run
 ==================
 
-- coverage: the whole-encoder builds of the encoding tests carry covergroups but no line points
-  (FV_ENV_LINE=0 in dv/tests.list): line points slow their simulation about fourfold; the RTL's
-  line and branch figures come from the unit tests and the other top-level tests.
-- CI time: ``.ci/run`` (make lint test elab coverage formal) took about 62 minutes with two jobs
-  on a shared machine, over the half-hour aim of the requirements; the whole-encoder builds
-  (about ten minutes each at -O0) and the top-level sv tests with line points dominate.
-- mutants: ``make mutants`` (doc/mutants.rst) runs the 30 drawn faults of dv/mutants/mutants.tsv:
-  29 killed, 1 waived (fv_dbf_mem, unreachable from fv_dbf; no eqy proof run); 2,344 s at -j 2
-  on a loaded machine, measured on the committed tree plus ``fv_sch_regs_copy_sensor``. It is
-  not in .ci/run: with the test suite and coverage it would pass CI's two-hour limit.
+- coverage: the shared whole-encoder models of the top-level tests (kind top in dv/tests.list:
+  the register, descriptor, reset-under-traffic and encoding tests) carry covergroups but no
+  line points: line points slow the whole encoder's simulation about fourfold. The RTL's line
+  and branch figures come from the unit tests and the reset smoke tests ``fv_venc_reset_*``
+  (their own whole-encoder builds, with line points); see the coverage line above for the
+  figures of ``make coverage``.
+- reset smoke tests: ``fv_venc_reset_*`` keep their own harness and whole-encoder build
+  (tb_fv_venc_reset; two of the four whole-encoder builds of ``make test``): it drives the AXI
+  response payloads at random while their valids stay low, where tb_fv_venc_top serves the AXI
+  port with the memory agent, and the test class is written against that harness's interface.
+- CI time: ``.ci/run`` (make lint test elab coverage formal mutants), run once on a clean clone
+  of this tree with all eight cores, on the shared machine under load (seven other engineers'
+  builds and a synthesis run; load average 26 to 31): 3,130 s (52 minutes; 3,148 s with the
+  package installation), inside CI's 120-minute limit and over the half-hour aim of the
+  requirements. Per target: lint 257 s, test 2,196 s (138 passed, 0 failed; 7 jobs, the memory
+  bound at 9,165 MB available), elab 106 s, coverage 1 s, formal 4 s, mutants 566 s. The four
+  whole-encoder builds take most of make test under that load: the shared top-level models
+  1,288 s (multi-camera) and 999 s (sensor-node), the reset smoke tests' builds 845 s and
+  753 s. Not measured under ``taskset -c 0,1`` (two cores): no time was left for a second run.
+- Top-level test times (``make test``, the run above): the 25 tests on the shared models take
+  755 s of run time together; the longest is ``fv_venc_regs_multicam`` at 122 s (every register
+  of eight channels through the APB port at the stated PCLK, its check's content), then
+  ``fv_venc_top_desc_multicam`` 62 s, ``fv_venc_top_desc_sensor`` 57 s and
+  ``fv_venc_enc_axi_random_sensor`` 54 s. No test's content was cut: the time went to the
+  whole encoder's per-cycle evaluation, which the shared models now run at -O1 without line
+  points. The longest unit tests (build included) are ``fv_md_sensor`` 394 s,
+  ``fv_md_multicam_b8bi`` 370 s and ``fv_md_multicam`` 358 s.
+- Test runner memory bound: peak resident sizes (largest process, /usr/bin/time -v and the
+  runner's own count) of a whole-encoder build 1,209 MB (shared multi-camera model at -O1;
+  1,094 MB at -O0) and 2,218 MB for the reset smoke test's build with line points, of a
+  whole-encoder run 67 to 68 MB (encoding tests) and 14 to 33 MB (register, descriptor and reset
+  tests). The runner reads the available memory once, at its start; it does not follow what
+  other users of the machine take during the run.
+- mutants: ``make mutants`` (doc/mutants.rst) runs the 30 drawn faults of dv/mutants/mutants.tsv
+  in .ci/run: 29 killed, 1 waived (fv_dbf_mem, unreachable from fv_dbf; no eqy proof run), in
+  566 s at 8 jobs in the run above (2,344 s at -j 2 before); mutant 9, whose killing test
+  ``fv_venc_top_desc_sensor`` needs a whole-encoder build of the mutated copy, is the longest.
 - pnr (layout of the smallest configuration, gate-level reset check): not run; it needs the
   whole design.
 - synth of the whole multi-camera configuration with the pipeline did not complete (above); the

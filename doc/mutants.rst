@@ -114,6 +114,11 @@ line added: that of ``fv_sch_regs_copy_sensor`` (below). The run took 2,344 s of
 two jobs, on a shared machine with a load of about 18. Result: 29 killed, 1 waived, no survivor,
 no mutant that failed to run, exit status 0.
 
+In ``.ci/run`` on a clean clone of a later tree (``make mutants`` at the runner's job count,
+eight jobs, on the same shared machine under load), the 30 mutants took 566 s of wall time:
+29 killed, 1 waived, exit status 0; the longest was mutant 9, whose killing test builds the
+whole encoder.
+
 An earlier run with ``--baseline`` (3,169 s in all) ran every killing test on the unmutated
 copy first, and each passed. The per-mutant lines stayed in the build folder and are not kept
 in the project.
