@@ -53,14 +53,22 @@ datapath signal has one.
 The run
 -------
 
-``make mutants`` runs ``dv/mutants/run_mutants.py -j 2`` (Python standard library only). It
-handles each row in turn:
+``make mutants`` runs ``dv/mutants/run_mutants.py`` (Python standard library only) at the test
+runner's job count (the cores it may use, bounded by memory; ``JOBS`` sets it). A mutant whose
+killing test runs on the whole encoder holds two cores and starts first. Each mutant:
 
 1. It copies ``rtl/``, ``dv/``, ``lint/`` and ``sw/`` to ``build/mutants/<n>/``.
 2. It replaces the old text with the new text in the copy. The mutant cannot be run, and counts
    as an error, when the old text occurs other than exactly once.
-3. In the copy it runs ``dv/run_tests.py -j 1 -k /dev/null -t <test>``, with the build folder
-   ``build/mutants/<n>/build``, a 900 s build limit and a 1,200 s run limit.
+3. In the copy it runs ``dv/run_tests.py -j <cores> -k /dev/null -t <test>`` (one core, two for a
+   whole-encoder test), with the build folder
+   ``build/mutants/<n>/build/tests``, a 900 s build limit and a 1,200 s run limit. The builds
+   carry no line and branch points (``FV_COVERAGE_LINE=0``: the judgement does not read
+   coverage), the reference model library is built once for all copies
+   (``build/mutants/_model``; the mutants change rtl/ only), and every compile goes through the
+   runner's ccache (``build/ccache``), so that Verilator's runtime objects and the generated
+   files of the unchanged modules are compiled once. As in ``make test``, the unit tests'
+   generated C++ builds at -O0, their build being most of their time.
 4. It judges the result from the runner's line and from the test's run log.
 
 The judgement is one of these:
@@ -105,6 +113,11 @@ It ran on a clean export of the committed tree (``--src``), whose ``dv/tests.lis
 line added: that of ``fv_sch_regs_copy_sensor`` (below). The run took 2,344 s of wall time on
 two jobs, on a shared machine with a load of about 18. Result: 29 killed, 1 waived, no survivor,
 no mutant that failed to run, exit status 0.
+
+In ``.ci/run`` on a clean clone of a later tree (``make mutants`` at the runner's job count,
+eight jobs, on the same shared machine under load), the 30 mutants took 566 s of wall time:
+29 killed, 1 waived, exit status 0; the longest was mutant 9, whose killing test builds the
+whole encoder.
 
 An earlier run with ``--baseline`` (3,169 s in all) ran every killing test on the unmutated
 copy first, and each passed. The per-mutant lines stayed in the build folder and are not kept
