@@ -69,6 +69,7 @@ class fv_venc_enc_chan #(
   int desc_idx[$];
   int frame_mbs[$];
   int frame_type[$];
+  int frame_l0[$];  // coding-order index of the L0 reference (-1: none)
   // Software state
   int tail;
   int n_done;
@@ -88,49 +89,72 @@ class fv_venc_enc_chan #(
   int n_p_inter;  // P_L0 MBs (16x16, 16x8, 8x16, 8x8)
   int n_p_skip;
   int n_intra_p;  // intra MBs in P frames
+  int n_b_skip;  // B_Skip MBs
+  int n_b_direct;  // B_Direct_16x16 MBs
+  int n_b_inter;  // B MBs with coded partitions (16x16, 16x8, 8x16, 8x8)
+  int n_b_bi;  // of those, partitions predicted from both lists
+  int n_intra_b;  // intra MBs in B frames
+  int n_b_pt[4];  // coded B MBs by partition type (FV_PT_*: 16x16, 16x8, 8x16, 8x8)
   int n_clamp[string];  // clamped centers by cause and side
+  // Belt tops of the model (doc/belt.rst): luma rows per frame, list and MB row, key
+  // (frame * 2 + list) * 256 + row; groups whose d16 is not 0 (P and B lists)
+  int exp_bt[int];
+  int n_d16_nonzero;
+  // Group-start events of sch to rfc (fv_venc_enc_test.grp_event): the frame they belong to and
+  // the belt tops compared with the model
+  int grp_frame;
+  int n_bt_checked;
 
   function new(env_t env_h, fv_env_pkg::fv_env_scoreboard sb_h, fv_env_pkg::fv_env_producer prod_h,
                fv_env_pkg::fv_env_cov cov_h, int channel, bit real_time);
-    env          = env_h;
-    sb           = sb_h;
-    prod         = prod_h;
-    cov          = cov_h;
-    ch           = channel;
-    is_rt        = real_time;
-    region       = RegionBase + addr_t'(ch) * RegionSpan;
-    ch_slice_h   = fv_env_pkg::FV_DSC_SLICE_ROW;
-    level_idc    = 40;
-    cqpo         = 0;
-    rc_mode      = 0;
-    qp_i         = 28;
-    qp_p         = 30;
-    qp_b         = 32;
-    qp_min       = 0;
-    qp_max       = 51;
-    dqp_row      = 2;
-    tgt_i        = 0;
-    tgt_p        = 0;
-    tgt_b        = 0;
-    gain         = 0;
-    qos          = 4'($urandom);
-    desc_n       = 8;
-    slot_cnt     = 8;
-    slot_size    = 0;
-    bs_size      = 64 * 1024;
-    widest_mb    = 1;
-    tail         = 0;
-    n_done       = 0;
-    rd_ptr       = 0;
-    n_publish    = 0;
-    n_stall      = 0;
-    errors_model = 0;
-    n_qp_change  = 0;
-    n_skip_merge = 0;
-    n_ipcm       = 0;
-    n_p_inter    = 0;
-    n_p_skip     = 0;
-    n_intra_p    = 0;
+    env           = env_h;
+    sb            = sb_h;
+    prod          = prod_h;
+    cov           = cov_h;
+    ch            = channel;
+    is_rt         = real_time;
+    region        = RegionBase + addr_t'(ch) * RegionSpan;
+    ch_slice_h    = fv_env_pkg::FV_DSC_SLICE_ROW;
+    level_idc     = 40;
+    cqpo          = 0;
+    rc_mode       = 0;
+    qp_i          = 28;
+    qp_p          = 30;
+    qp_b          = 32;
+    qp_min        = 0;
+    qp_max        = 51;
+    dqp_row       = 2;
+    tgt_i         = 0;
+    tgt_p         = 0;
+    tgt_b         = 0;
+    gain          = 0;
+    qos           = 4'($urandom);
+    desc_n        = 8;
+    slot_cnt      = 8;
+    slot_size     = 0;
+    bs_size       = 64 * 1024;
+    widest_mb     = 1;
+    tail          = 0;
+    n_done        = 0;
+    rd_ptr        = 0;
+    n_publish     = 0;
+    n_stall       = 0;
+    errors_model  = 0;
+    n_qp_change   = 0;
+    n_skip_merge  = 0;
+    n_ipcm        = 0;
+    n_p_inter     = 0;
+    n_p_skip      = 0;
+    n_intra_p     = 0;
+    n_b_skip      = 0;
+    n_b_direct    = 0;
+    n_b_inter     = 0;
+    n_b_bi        = 0;
+    n_intra_b     = 0;
+    n_b_pt        = '{default: 0};
+    n_d16_nonzero = 0;
+    grp_frame     = -1;
+    n_bt_checked  = 0;
   endfunction
 
   function void count_clamp(string what);
@@ -181,6 +205,21 @@ class fv_venc_enc_chan #(
       int x0 = 16 * (a % w_mb);
       int y0 = 16 * (a / w_mb);
       if (mb_field(a, fvm_dpi_pkg::FVM_MBF_MBK, 0) == int'(fv_env_pkg::FV_MBK_IPCM)) n_ipcm++;
+      if (d.ftype == fv_env_pkg::FV_DSC_TYPE_B) begin
+        case (mb_field(
+          a, fvm_dpi_pkg::FVM_MBF_MBK, 0
+        ))
+          int'(fv_env_pkg::FV_MBK_B_SKIP):   n_b_skip++;
+          int'(fv_env_pkg::FV_MBK_B_DIRECT): n_b_direct++;
+          int'(fv_env_pkg::FV_MBK_B_INTER): begin
+            n_b_inter++;
+            n_b_pt[mb_field(a, fvm_dpi_pkg::FVM_MBF_PT, 0)&3]++;
+            // Partition directions of the syntax (PredDir of the model: 2 is bi-predicted)
+            for (int k = 0; k < 2; k++) if (mb_field(a, fvm_dpi_pkg::FVM_MBF_PD, k) == 2) n_b_bi++;
+          end
+          default:                           n_intra_b++;
+        endcase
+      end
       if (d.ftype != fv_env_pkg::FV_DSC_TYPE_P) continue;
       case (mb_field(
         a, fvm_dpi_pkg::FVM_MBF_MBK, 0
@@ -200,12 +239,27 @@ class fv_venc_enc_chan #(
 
   function string stats_string();
     string s = $sformatf(
-      "%0d later slice rows with a QP change, %0d skip runs across rows, %0d I_PCM MBs, %s",
+      "%0d later slice rows with a QP change, %0d skip runs across rows, %0d I_PCM MBs, %s%s",
       n_qp_change,
       n_skip_merge,
       n_ipcm,
       $sformatf(
         "P frames: %0d inter, %0d skipped, %0d intra MBs", n_p_inter, n_p_skip, n_intra_p
+      ),
+      $sformatf(
+        ", B frames: %0d skipped, %0d direct, %0d inter (%0d bi-predicted partitions), %s",
+        n_b_skip,
+        n_b_direct,
+        n_b_inter,
+        n_b_bi,
+        $sformatf(
+          "%0d intra MBs; B partitions 16x16 %0d, 16x8 %0d, 8x16 %0d, 8x8 %0d",
+          n_intra_b,
+          n_b_pt[0],
+          n_b_pt[1],
+          n_b_pt[2],
+          n_b_pt[3]
+        )
       )
     );
     foreach (n_clamp[k]) s = {s, $sformatf(", %0d centers clamped by the %s", n_clamp[k], k)};
@@ -261,16 +315,20 @@ class fv_venc_enc_chan #(
   // Places frame f with layout lay as frame number descs.size() of the channel, codes it with
   // the model and records the expectation. ftype, idr: frame type; slice_h: descriptor SLICE_H
   // (FV_DSC_SLICE_DEFAULT takes ch_slice_h); qp_ovr, qp: descriptor QP; dbf_idc, alpha, beta:
-  // deblocking. The L0 reference is the previous I or P frame of the channel. Returns 0 on
-  // success.
+  // deblocking; poc: the descriptor's POC (display order; -1 takes twice the coding-order
+  // index). The L0 reference of a P frame is the previous I or P frame of the channel; a B frame
+  // takes the last two I or P frames in coding order, the earlier as L0 and the later as L1 (the
+  // model's references). Returns 0 on success.
   function int add_frame(fv_env_pkg::fv_env_frame f, fv_env_pkg::fv_env_layout lay, int ftype,
                          bit idr, int slice_h, bit qp_ovr = 1'b0, int qp = 0, int dbf_idc = 0,
-                         int alpha = 0, int beta = 0);
+                         int alpha = 0, int beta = 0, int poc = -1);
     fv_env_pkg::fv_env_desc d;
     int                     i = descs.size();
     string                  why;
     int                     rc;
     int                     eff_h;
+    int                     n_ref;
+    int                     l0_idx = -1;
     why = lay.check(int'(env.cfg.max_width), int'(env.cfg.max_height));
     if (why != "") begin
       env.fail($sformatf("%s frame %0d: source layout: %s", tag(), i, why));
@@ -289,7 +347,7 @@ class fv_venc_enc_chan #(
     d.ftype      = ftype;
     d.idr        = idr;
     d.sps_pps    = idr;
-    d.poc        = 2 * i;
+    d.poc        = poc < 0 ? 2 * i : poc;
     d.idr_pic_id = ch;
     d.slice_h    = slice_h;
     d.qp_ovr     = qp_ovr;
@@ -301,12 +359,20 @@ class fv_venc_enc_chan #(
     d.rec_y   = region + OfsRec + addr_t'(i) * RecSpan;
     d.rec_c   = d.rec_y + RecChromaOfs;
     d.rec_col = region + OfsCol + addr_t'(i) * ColSpan;
-    for (int k = i - 1; k >= 0; k--) begin
+    n_ref     = 0;
+    for (int k = i - 1; k >= 0 && n_ref < 2; k--) begin
       if (descs[k].ftype == fv_env_pkg::FV_DSC_TYPE_B) continue;
-      d.l0_y   = descs[k].rec_y;
-      d.l0_c   = descs[k].rec_c;
-      d.l0_col = descs[k].rec_col;
-      break;
+      if (n_ref == 0 && ftype == fv_env_pkg::FV_DSC_TYPE_B) begin
+        d.l1_y   = descs[k].rec_y;
+        d.l1_c   = descs[k].rec_c;
+        d.l1_col = descs[k].rec_col;
+      end else if (d.l0_y == 0) begin
+        d.l0_y   = descs[k].rec_y;
+        d.l0_c   = descs[k].rec_c;
+        d.l0_col = descs[k].rec_col;
+        l0_idx   = k;
+      end
+      n_ref++;
     end
     if (is_rt) d.deadline = 32'hFFFF_FFFF;  // rewritten from TIMER.TICK before the doorbell
     rc = d.model_encode(ch, 1'b1, ch_slice_h);
@@ -319,15 +385,70 @@ class fv_venc_enc_chan #(
     sb.expect_frame(ch, d);
     cov.sample_frame(ch, ftype, eff_h);
     frame_stats(d);
+    belt_record(i, d);
     descs.push_back(d);
     frame_mbs.push_back(d.w_mb() * d.h_mb());
     frame_type.push_back(ftype);
+    frame_l0.push_back(l0_idx);
     if (d.w_mb() > widest_mb) widest_mb = d.w_mb();
     // A monitor window per reconstruction buffer: its reads are the luma reference reads of
     // the frame that uses it as L0.
     env.mem.monitor.add_window($sformatf("ch%0d_rec%0d", ch, i), d.rec_y,
                                d.rec_y + addr_t'(256 * d.w_mb() * d.h_mb()) - 1);
     return 0;
+  endfunction
+
+  // The model's belt tops of frame i (just coded) per list and MB row, and its nonzero d16.
+  function void belt_record(int i, fv_env_pkg::fv_env_desc d);
+    int nl = d.ftype == fv_env_pkg::FV_DSC_TYPE_B ? 2 : int'(d.ftype == fv_env_pkg::FV_DSC_TYPE_P);
+    for (int l = 0; l < nl; l++) begin
+      for (int r = 0; r < d.h_mb(); r++)
+      exp_bt[(i*2+l)*256+r] = fvm_dpi_pkg::fvm_dpi_belt_top(ch, l, r);
+      for (int g = 0; fvm_dpi_pkg::fvm_dpi_d16(ch, l, g) != fvm_dpi_pkg::FVM_NONE; g++)
+      if (fvm_dpi_pkg::fvm_dpi_d16(ch, l, g) != 0) n_d16_nonzero++;
+    end
+  endfunction
+
+  // One group-start event of sch to rfc (doc/sched.rst, group start): frmf, the first group of a
+  // frame, moves to the channel's next frame of type ft in coding order; each belt top
+  // (bt, MB rows) of the lists the frame uses must equal the model's for every MB row the event
+  // starts (the group's rows, or row gy0 + rrow in rows-in-turn order).
+  function void grp_event(bit frmf, int ft, int gy0, int rows, bit rit, int rrow, int bt0, int bt1);
+    int nl = ft == fv_env_pkg::FV_DSC_TYPE_B ? 2 : int'(ft == fv_env_pkg::FV_DSC_TYPE_P);
+    int bt[2] = '{bt0, bt1};
+    if (frmf) begin
+      int k = grp_frame + 1;
+      while (k < frame_type.size() && frame_type[k] != ft) k++;
+      grp_frame = k;
+    end
+    if (grp_frame < 0 || grp_frame >= frame_type.size() || frame_type[grp_frame] != ft) begin
+      env.fail(
+        $sformatf(
+        "%s: group-start event (type %0d, row %0d) outside the frames planned", tag(), ft, gy0));
+      return;
+    end
+    for (int l = 0; l < nl; l++) begin
+      for (int r = rit ? gy0 + rrow : gy0; r < (rit ? gy0 + rrow + 1 : gy0 + rows); r++) begin
+        int key = (grp_frame * 2 + l) * 256 + r;
+        if (!exp_bt.exists(key)) begin
+          env.fail($sformatf(
+                   "%s frame %0d: group start of MB row %0d outside the frame", tag(), grp_frame, r
+                   ));
+          return;
+        end
+        if (16 * bt[l] != exp_bt[key])
+          env.fail($sformatf(
+                   "%s frame %0d list %0d MB row %0d: belt top %0d luma rows, model %0d",
+                   tag(),
+                   grp_frame,
+                   l,
+                   r,
+                   16 * bt[l],
+                   exp_bt[key]
+                   ));
+        n_bt_checked++;
+      end
+    end
   endfunction
 
   // Bytes of the largest slice of the expected stream (a ring must be larger).

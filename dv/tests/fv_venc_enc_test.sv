@@ -43,6 +43,7 @@ class fv_venc_enc_test #(
   bit done;
   bit waiting_irq;  // the interrupt service waits for irq (no APB access in progress)
   bit expired;  // the watchdog has expired and owns the APB agent
+  bit check_belt;  // compare the belt tops of sch's group-start events with the model's
 
   function new(virtual tb_fv_venc_top_if vif,
                virtual fv_axi_if #(
@@ -62,6 +63,7 @@ class fv_venc_enc_test #(
     last_irq_cycle         = 0;
     done                   = 1'b0;
     cycles_per_mb          = 3000;
+    check_belt             = 1'b0;
     // The monitor's burst lists are not used: counts and windows only.
     env.mem.monitor.record = 1'b0;
   endfunction
@@ -87,6 +89,16 @@ class fv_venc_enc_test #(
   // Runs beside the interrupt service (AXI stalls and the like); must return when done is set.
   virtual task automatic background();
   endtask
+
+  // Group-start event of sch to rfc seen by the harness (fields of FV_GRP, belt tops in MB
+  // rows): handed to its channel, which compares the belt tops with the model's (tests that set
+  // check_belt).
+  function void grp_event(int ch, bit frmf, int ft, int gy0, int rows, bit rit, int rrow, int bt0,
+                          int bt1);
+    if (!check_belt) return;
+    foreach (chans[k])
+    if (chans[k].ch == ch) chans[k].grp_event(frmf, ft, gy0, rows, rit, rrow, bt0, bt1);
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // Helpers for plan()
@@ -241,7 +253,8 @@ class fv_venc_enc_test #(
         string           t = "B";
         if (c.frame_type[i] == fv_env_pkg::FV_DSC_TYPE_I) t = "I";
         if (c.frame_type[i] == fv_env_pkg::FV_DSC_TYPE_P) t = "P";
-        if (i > 0) rb = env.mem.monitor.bytes_read_win($sformatf("ch%0d_rec%0d", c.ch, i - 1));
+        if (c.frame_l0[i] >= 0)
+          rb = env.mem.monitor.bytes_read_win($sformatf("ch%0d_rec%0d", c.ch, c.frame_l0[i]));
         cyc_all += cyc;
         mbs_all += 64'(unsigned'(c.frame_mbs[i]));
         if (c.frame_type[i] == fv_env_pkg::FV_DSC_TYPE_P) begin

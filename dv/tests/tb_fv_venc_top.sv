@@ -10,11 +10,13 @@
 // fv_venc_regs_<config>, fv_venc_top_desc_<config> or fv_venc_top_rst_<config>. Built with
 // FV_TB_ENC (file lists dv/tests/fv_venc_enc_<config>.f, which add the reference model and the
 // environment package) it also runs the encoding tests: +fv_test=<ipp|src_nv12|src_i420|crop|
-// slice_row|slice_group|slice_frame|pan|axi_random|ring_wrap_ep|dbf_idc|qp|perf>. For perf, three
-// probes report to the test (fv_venc_enc_perf_test): each MB's coarse-search entry (the
-// src_ime_mb handshake inside fv_venc_pipe), nal's slice-done records (nal_sch_sdn, ABT = 0) and
-// the APB-domain event records that set CH_INT_STATUS.SLICE_DONE (at the next PCLK edge, where
-// irq follows them); they observe the design and drive nothing.
+// slice_row|slice_group|slice_frame|pan|axi_random|ring_wrap_ep|dbf_idc|qp|ipb|ipb_mix|perf>.
+// For perf, three probes report to the test (fv_venc_enc_perf_test): each MB's coarse-search
+// entry (the src_ime_mb handshake inside fv_venc_pipe), nal's slice-done records (nal_sch_sdn,
+// ABT = 0) and the APB-domain event records that set CH_INT_STATUS.SLICE_DONE (at the next PCLK
+// edge, where irq follows them); a fourth hands sch's group-start events (sch_rfc_grp) to every
+// encoding test (belt tops checked by the B-frame tests). They observe the design and drive
+// nothing.
 `timescale 1ns / 1ps
 
 `ifdef FV_CFG_SENSOR
@@ -203,6 +205,10 @@ module tb_fv_venc_top;
   wire [FV_CH_W+6:0] probe_ev_data;
   bit probe_irq_pend;
   int probe_irq_ch;
+  // Encoding test in progress (null before it starts): sch's group-start events go to it
+  fv_venc_enc_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) enc_cur;
+  wire probe_grp_take;
+  wire [FV_GRP_W-1:0] probe_grp_data;
 
   assign probe_ime_take = u_dut.u_venc.u_pipe.src_ime_mb_valid &&
       u_dut.u_venc.u_pipe.src_ime_mb_ready;
@@ -212,6 +218,20 @@ module tb_fv_venc_top;
   assign probe_ev_take = u_dut.u_venc.u_sch_regs.ev_dst_valid &&
       u_dut.u_venc.u_sch_regs.ev_dst_ready;
   assign probe_ev_data = u_dut.u_venc.u_sch_regs.ev_dst_data;
+  assign probe_grp_take = u_dut.u_venc.sch_rfc_grp_valid && u_dut.u_venc.sch_rfc_grp_ready;
+  assign probe_grp_data = u_dut.u_venc.sch_rfc_grp_data;
+
+  always @(posedge vif.core_clk) begin
+    if (enc_cur != null && probe_grp_take)
+      enc_cur.grp_event(
+        int'(probe_grp_data[FV_GRP_CH_LSB+:FV_GRP_CH_W]), probe_grp_data[FV_GRP_FRMF_LSB],
+        int'(probe_grp_data[FV_GRP_FT_LSB+:FV_GRP_FT_W]),
+        int'(probe_grp_data[FV_GRP_GY0_LSB+:FV_GRP_GY0_W]),
+        int'(probe_grp_data[FV_GRP_ROWS_LSB+:FV_GRP_ROWS_W]), probe_grp_data[FV_GRP_RIT_LSB],
+        int'(probe_grp_data[FV_GRP_RROW_LSB+:FV_GRP_RROW_W]), int'($signed(
+        probe_grp_data[FV_GRP_BTOP_LSB+:FV_GRP_BTOP_W])), int'($signed(
+        probe_grp_data[FV_GRP_BTOP_LSB+FV_GRP_BTOP_W+:FV_GRP_BTOP_W])));
+  end
 
   always @(posedge vif.core_clk) begin
     if (perf_test != null && probe_ime_take)
@@ -243,6 +263,7 @@ module tb_fv_venc_top;
     fv_venc_enc_wrap_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)  wrap_test;
     fv_venc_enc_dbf_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)   dbf_test;
     fv_venc_enc_qp_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)    qp_test;
+    fv_venc_enc_ipb_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)   ipb_test;
     found = 1'b1;
     case (which)
       "ipp": begin
@@ -289,13 +310,20 @@ module tb_fv_venc_top;
         qp_test  = new(vif, axi, apb, cfg, name);
         enc_test = qp_test;
       end
+      "ipb", "ipb_mix": begin
+        ipb_test = new(vif, axi, apb, cfg, name, which == "ipb_mix");
+        enc_test = ipb_test;
+      end
       "perf": begin
         perf_test = new(vif, axi, apb, cfg, name);
         enc_test  = perf_test;
       end
       default: found = 1'b0;
     endcase
-    if (found) enc_test.run();
+    if (found) begin
+      enc_cur = enc_test;
+      enc_test.run();
+    end
   endtask
 `endif
 
