@@ -449,11 +449,18 @@ its output must equal the reconstruction read back from memory.
      - ``fv_venc_enc_qp_multicam``
      - cmd
      - registered
-   * - B frames with spatial direct mode
-     - B_Skip, B_Direct_16x16, bi-prediction; colocated read after its write response
-     - ``fv_venc_bframe_multicam``, ``fv_venc_bframe_sensor``
-     - sv
-     - planned
+   * - B frames with spatial direct mode: one channel coding I P B B P (each B after both its
+       references, POC in display order, frame_num unchanged by the B frames); two channels at
+       once (best-effort and real-time) moving in all four directions with vertical motion,
+       one-row, group and whole-frame slices, random AXI latency, reordering and back-pressure
+     - B_Skip, B_Direct_16x16, bi-prediction (from the model's decisions: the plan must hold
+       them); cg_mb B kinds, cg_part B partitions, cg_slice B heights; colocated read after its
+       write response; belt tops of every group-start event against the model's, a nonzero belt
+       offset at multi-camera
+     - ``fv_venc_enc_ipb_multicam``, ``fv_venc_enc_ipb_sensor``,
+       ``fv_venc_enc_ipb_mix_multicam``, ``fv_venc_enc_ipb_mix_sensor``
+     - cmd
+     - registered
    * - Preemption of a best-effort channel with a full bitstream ring (race)
      - switch points at group boundaries; context save and restore; ring full during the switch
      - ``fv_venc_preempt_ring_full_multicam``

@@ -8,9 +8,9 @@ at `doc/index.rst`); what is not built yet, and every test or check that fails o
 is listed in `doc/known-issues.rst`.
 
 Every unit of the first release is connected at the top level in both configurations, and the
-block encodes IDR and P frames end to end: the top-level encoding tests compare every byte of
-the bitstream ring, every status area and every reconstructed frame with the reference model,
-and ffmpeg's decode of each stream with the reconstruction. B frames, preemption and the
+block encodes IDR, P and non-reference B frames end to end: the top-level encoding tests compare
+every byte of the bitstream ring, every status area and every reconstructed frame with the
+reference model, and ffmpeg's decode of each stream with the reconstruction. Preemption and the
 CBR / VBR regulators are built in the units but not yet exercised at the top level.
 
 ## Block diagram
