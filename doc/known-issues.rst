@@ -12,23 +12,32 @@ Every unit of the first release is instantiated in ``fv_venc`` in both configura
 register file, the command processor (sched), the memory port (mem), source fetch (src) and
 rate control (rc) in rtl/top/fv_venc.v, and the MB pipeline (refc, ime, rfn, fme, md, nbr, mc,
 tq, dbf, vlc, nal) in rtl/top/fv_venc_pipe.v. The top-level encoding tests (``fv_venc_enc_*``,
-doc/testplan.rst) code IDR and P frames of one or two channels end to end, bit-exact with the
-reference model and with ffmpeg's decode. B frames, preemption, the CBR and VBR regulators and
-several channels under load are not yet exercised at the top level (doc/testplan.rst, status
-planned).
+doc/testplan.rst) code IDR, P and non-reference B frames of one or two channels end to end,
+bit-exact with the reference model and with ffmpeg's decode. Preemption, the CBR and VBR
+regulators and several channels under load are not yet exercised at the top level
+(doc/testplan.rst, status planned).
 
 Figures of the encoding tests (small frames of at most 128 MBs, so the pipeline never reaches
 its steady state; these are not the requirements' 1280x720 figures, which ``make perf``
 measures): core cycles per MB 552.2 (``fv_venc_enc_ipp_multicam``) and 716.7
 (``fv_venc_enc_ipp_sensor``), against the requirements' 240; luma reference bytes per MB 256
-and 512. Each frame of a channel starts after the previous frame's last write response (below),
-and a small frame is mostly pipeline fill and drain.
+and 512. B frames: 818.5 and 816.3 core cycles per MB (``fv_venc_enc_ipb_multicam``, 12 MBs
+each), 1,020.2 and 1,013.8 (``fv_venc_enc_ipb_sensor``, 6 MBs each). Each frame of a channel
+starts after the previous frame's last write response (below), and a small frame is mostly
+pipeline fill and drain. The luma reference bytes that the B-frame tests print count each
+reference buffer's reads over the whole run, where several frames read the same buffer, so they
+are not per-frame figures there.
 
 - sched: CH_CTRL.EN set while CH_STATUS.BUSY is 1 resets the staging slot counters under the
   frame in flight (fv_sch_seq's count of slots in use wraps; fv_sch_chk a_stg_used); the
   register rules accept the write.
-- sched: preemption and the belt offsets are tested by the command processor's unit testbench
-  only; retirement and frame completion run in ``fv_venc_top_*`` and the encoding tests.
+- sched: preemption is tested by the command processor's unit testbench only; retirement and
+  frame completion run in ``fv_venc_top_*`` and the encoding tests. The belt tops of every
+  group-start event are compared with the model's at the top level (``fv_venc_enc_ipb_*``), but
+  only with belt offsets (d16) of 0: a nonzero offset needs a previous group of more than 32 MBs
+  (multi-camera; 8 at sensor-node) and a frame tall enough that the belt top is not clamped
+  (about 144x144 at multi-camera), beyond the encoding tests' frame sizes; nonzero offsets are
+  tested by the command processor's unit testbench only.
 - sched: frames of one channel do not overlap in the pipeline: the next frame of a channel
   starts after the previous frame's status write response (the reference ordering), which
   loses the pipeline drain at each frame boundary of a single channel.
@@ -90,14 +99,12 @@ and a small frame is mostly pipeline fill and drain.
   run end), so an abort drains after at most one group of MBs (not measured in cycles).
 - nbr: its unit testbench still builds aborted runs that end one MB after the abort in mid-row
   (dv/unit/nbr/fv_nbr_ut_frame.svh), where sch now ends them at the group's last MB.
-- Every test of doc/testplan.rst with status planned is not written yet: at the top level B
-  frames, preemption, several channels under load, the group-switch, ring-full preemption and
-  read-error races, the regulators and the CBR and VBR modes.
-- coverage: the top-level encoding tests miss the B-frame cover points
-  (``bin:cg_mb.cp_kind.b_*``, ``bin:cg_part.x_part_stype.*_x_b``,
-  ``bin:cg_slice.x_stype_height.b_x_*``; no top-level B-frame test yet) and the switch points
-  (``bin:cg_switch.cp_point.*``; nothing samples cg_switch: the top-level environment has no
-  monitor of the scheduler's channel switches), accepted in dv/coverage/known_misses.
+- Every test of doc/testplan.rst with status planned is not written yet: at the top level
+  preemption, several channels under load, the group-switch, ring-full preemption and read-error
+  races, the regulators and the CBR and VBR modes.
+- coverage: the top-level encoding tests miss the switch points (``bin:cg_switch.cp_point.*``;
+  nothing samples cg_switch: the top-level environment has no monitor of the scheduler's channel
+  switches), accepted in dv/coverage/known_misses.
 - coverage: the encoding tests also miss, accepted in dv/coverage/known_misses: the Intra16x16
   vertical and plane modes (``bin:cg_i16.cp_mode.vertical``, ``bin:cg_i16.cp_mode.plane``; on
   their content, the ramps of ``fv_venc_enc_qp_multicam`` included, the model chooses
