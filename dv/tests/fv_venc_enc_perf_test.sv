@@ -150,6 +150,7 @@ class fv_venc_enc_perf_test #(
     c.descs.push_back(d);
     c.frame_mbs.push_back(d.w_mb() * d.h_mb());
     c.frame_type.push_back(d.ftype);
+    c.frame_l0.push_back(i > 0 ? i - 1 : -1);
     if (d.w_mb() > c.widest_mb) c.widest_mb = d.w_mb();
     env.mem.monitor.add_window($sformatf("ch%0d_rec%0d", c.ch, i), d.rec_y,
                                d.rec_y + addr_t'(256 * d.w_mb() * d.h_mb()) - 1);

@@ -253,7 +253,7 @@ class fv_venc_enc_test #(
         string           t = "B";
         if (c.frame_type[i] == fv_env_pkg::FV_DSC_TYPE_I) t = "I";
         if (c.frame_type[i] == fv_env_pkg::FV_DSC_TYPE_P) t = "P";
-        if (c.frame_l0[i] >= 0)
+        if (i < c.frame_l0.size() && c.frame_l0[i] >= 0)
           rb = env.mem.monitor.bytes_read_win($sformatf("ch%0d_rec%0d", c.ch, c.frame_l0[i]));
         cyc_all += cyc;
         mbs_all += 64'(unsigned'(c.frame_mbs[i]));
