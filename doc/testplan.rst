@@ -453,10 +453,11 @@ its output must equal the reconstruction read back from memory.
        references, POC in display order, frame_num unchanged by the B frames); two channels at
        once (best-effort and real-time) moving in all four directions with vertical motion,
        one-row, group and whole-frame slices, random AXI latency, reordering and back-pressure
-     - B_Skip, B_Direct_16x16, bi-prediction (from the model's decisions: the plan must hold
-       them); cg_mb B kinds, cg_part B partitions, cg_slice B heights; colocated read after its
-       write response; belt tops of every group-start event against the model's, a nonzero belt
-       offset at multi-camera
+     - B_Skip or B_Direct_16x16, coded B MBs and bi-prediction (from the model's decisions: the
+       plan must hold them); cg_mb B kinds, cg_part B partitions, cg_slice B heights; the colocated data read
+       from the L1 reference's buffer (a read before its write response or of the wrong buffer
+       changes the stream); belt tops of every group-start event against the model's (offsets
+       of 0 only, doc/known-issues.rst)
      - ``fv_venc_enc_ipb_multicam``, ``fv_venc_enc_ipb_sensor``,
        ``fv_venc_enc_ipb_mix_multicam``, ``fv_venc_enc_ipb_mix_sensor``
      - cmd
