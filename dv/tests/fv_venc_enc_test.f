@@ -84,5 +84,6 @@ dv/tests/fv_venc_enc_wrap_test.sv
 dv/tests/fv_venc_enc_dbf_test.sv
 dv/tests/fv_venc_enc_qp_test.sv
 dv/tests/fv_venc_enc_ipb_test.sv
+dv/tests/fv_venc_enc_i16_test.sv
 dv/tests/fv_venc_enc_perf_test.sv
 dv/tests/tb_fv_venc_top.sv
