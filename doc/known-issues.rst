@@ -207,10 +207,10 @@ one-row slices, multi-camera):
 - Cycles per MB at 1280x720: 216.7 over IDR + P (I 186.9, P 246.6); the average meets the 240
   of the requirements, the P frame alone does not; B frames not measured. Luma reference reads:
   978.5 bytes per MB on the panning P frame (target 1,100, met).
-- ``fv_venc_enc_perf_sensor``: at 352x288 md's block reads reached tile row 3 of the 48-row P
-  belt (rfc bank address out of range, fv_ram_sp_chk); md now reads only the partitions of each
-  job's window (doc/md.rst), which made the small sensor-node encoding tests pass, but this run
-  has not been repeated since. The requirements state no sensor-node figure, so it only prints.
+- ``fv_venc_enc_perf_sensor`` (352x288 IDR + P; the requirements state no sensor-node figure,
+  so it only prints) passes since md's region reads: 443.8 core cycles per MB (I 307.0, P 580.7),
+  739.6 luma reference bytes per MB on the P frame, slice-done latency worst 5,174 cycles (IDR
+  frame; P frame worst 1,933).
 - ``make perf`` has no test of the real-time start latency or the regulators yet.
 
 Timing at the slow corner against the clocks of the requirements, data paths only (the recovery

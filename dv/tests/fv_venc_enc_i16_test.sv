@@ -1,6 +1,7 @@
 // fv_venc_enc_i16_test: Intra16x16 vertical and plane prediction (doc/testplan.rst, top-level
 // function: fv_venc_enc_i16_multicam; cover points cg_i16.cp_mode.vertical and plane). One IDR
-// frame of 32x64 on channel 0, best-effort, one-row slices, fixed QP 28, content made for the two
+// frame of 32x64 on channel 0, best-effort, one group slice (one-row slices leave the MB above
+// unavailable, where neither mode can be chosen), fixed QP 28, content made for the two
 // modes: luma rows 0 to 31 a plane 20 + 3x + 2y (the MB at (1, 1) has a plane above and left of
 // it, which Intra16x16 plane predicts exactly), rows 32 to 63 vertical stripes of hashed column
 // values (the MBs of the last MB row have the same stripes above them, which Intra16x16 vertical
@@ -47,7 +48,7 @@ class fv_venc_enc_i16_test #(
     for (int p = 1; p < 3; p++)
     for (int yy = 0; yy < H / 2; yy++) for (int x = 0; x < W / 2; x++) f.set(p, x, yy, 8'd128);
     c.model_setup();
-    if (c.add_frame(f, lay, fv_env_pkg::FV_DSC_TYPE_I, 1'b1, fv_env_pkg::FV_DSC_SLICE_ROW) != 0)
+    if (c.add_frame(f, lay, fv_env_pkg::FV_DSC_TYPE_I, 1'b1, fv_env_pkg::FV_DSC_SLICE_GROUP) != 0)
       return -1;
     for (int a = 0; a < (W / 16) * (H / 16); a++) begin
       if (c.mb_field(a, fvm_dpi_pkg::FVM_MBF_MBK, 0) != int'(fv_env_pkg::FV_MBK_I16)) continue;
