@@ -105,12 +105,11 @@ are not per-frame figures there.
 - coverage: the top-level encoding tests miss the switch points (``bin:cg_switch.cp_point.*``;
   nothing samples cg_switch: the top-level environment has no monitor of the scheduler's channel
   switches), accepted in dv/coverage/known_misses.
-- coverage: the encoding tests also miss, accepted in dv/coverage/known_misses: the Intra16x16
-  vertical and plane modes (``bin:cg_i16.cp_mode.vertical``, ``bin:cg_i16.cp_mode.plane``; on
-  their content, the ramps of ``fv_venc_enc_qp_multicam`` included, the model chooses
-  horizontal and DC only); the clamped centers ``bin:cg_center.cp_side.top``,
+- coverage: the encoding tests also miss, accepted in dv/coverage/known_misses: the clamped
+  centers ``bin:cg_center.cp_side.top``,
   ``bin:cg_center.x_side_cause.bottom_x_frame`` and ``bin:cg_center.x_side_cause.top_x_belt``
-  (the panning tests move left, right and down only); ring wraps inside a start code and at a
+  (the panning tests move left, right and down only; the upward motion of
+  ``fv_venc_enc_ipb_mix_*`` clamps none on the top side); ring wraps inside a start code and at a
   slice end (``bin:cg_ring.cp_wrap.start_code``, ``bin:cg_ring.cp_wrap.slice_end``; the ring
   test sizes its ring for a wrap inside 00 00 03). The environment's self-test
   ``fv_env_sb_cover`` hits them against the model alone. Line and branch coverage of the RTL

@@ -449,6 +449,12 @@ its output must equal the reconstruction read back from memory.
      - ``fv_venc_enc_qp_multicam``
      - cmd
      - registered
+   * - Intra16x16 vertical and plane on content made for them (a plane above vertical stripes,
+       one group slice)
+     - cg_i16 vertical and plane (the plan must hold both, from the model's decisions)
+     - ``fv_venc_enc_i16_multicam``
+     - cmd
+     - registered
    * - B frames with spatial direct mode: one channel coding I P B B P (each B after both its
        references, POC in display order, frame_num unchanged by the B frames); two channels at
        once (best-effort and real-time) moving in all four directions with vertical motion,
