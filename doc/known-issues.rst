@@ -12,17 +12,21 @@ Every unit of the first release is instantiated in ``fv_venc`` in both configura
 register file, the command processor (sched), the memory port (mem), source fetch (src) and
 rate control (rc) in rtl/top/fv_venc.v, and the MB pipeline (refc, ime, rfn, fme, md, nbr, mc,
 tq, dbf, vlc, nal) in rtl/top/fv_venc_pipe.v. The top-level encoding tests (``fv_venc_enc_*``,
-doc/testplan.rst) code IDR and P frames of one or two channels end to end, bit-exact with the
-reference model and with ffmpeg's decode. B frames, preemption, the CBR and VBR regulators and
-several channels under load are not yet exercised at the top level (doc/testplan.rst, status
-planned).
+doc/testplan.rst) code IDR, P and non-reference B frames of one or two channels end to end,
+bit-exact with the reference model and with ffmpeg's decode. Preemption, the CBR and VBR
+regulators and several channels under load are not yet exercised at the top level
+(doc/testplan.rst, status planned).
 
 Figures of the encoding tests (small frames of at most 128 MBs, so the pipeline never reaches
 its steady state; these are not the requirements' 1280x720 figures, which ``make perf``
 measures): core cycles per MB 552.2 (``fv_venc_enc_ipp_multicam``) and 716.7
 (``fv_venc_enc_ipp_sensor``), against the requirements' 240; luma reference bytes per MB 256
-and 512. Each frame of a channel starts after the previous frame's last write response (below),
-and a small frame is mostly pipeline fill and drain.
+and 512. B frames: 818.5 and 816.3 core cycles per MB (``fv_venc_enc_ipb_multicam``, 12 MBs
+each), 1,020.2 and 1,013.8 (``fv_venc_enc_ipb_sensor``, 6 MBs each). Each frame of a channel
+starts after the previous frame's last write response (below), and a small frame is mostly
+pipeline fill and drain. The luma reference bytes that the B-frame tests print count each
+reference buffer's reads over the whole run, where several frames read the same buffer, so they
+are not per-frame figures there.
 
 - sched: the refusal of CH_CTRL.EN while CH_STATUS.BUSY is 1 (doc/registers.rst, PSLVERR rule
   8) is decided in fv_sch_regs_core, which the bench of ``fv_sch_regs_copy_sensor`` does not
@@ -35,8 +39,13 @@ and a small frame is mostly pipeline fill and drain.
   next frame. The memory port passes a report on within a few cycles (sch takes it at once)
   while a frame completes only after its last write response, so the case is not reachable in
   the tests, but the tag is not compared.
-- sched: preemption and the belt offsets are tested by the command processor's unit testbench
-  only; retirement and frame completion run in ``fv_venc_top_*`` and the encoding tests.
+- sched: preemption is tested by the command processor's unit testbench only; retirement and
+  frame completion run in ``fv_venc_top_*`` and the encoding tests. The belt tops of every
+  group-start event are compared with the model's at the top level (``fv_venc_enc_ipb_*``), but
+  only with belt offsets (d16) of 0: a nonzero offset needs a previous group of more than 32 MBs
+  (multi-camera; 8 at sensor-node) and a frame tall enough that the belt top is not clamped
+  (about 144x144 at multi-camera), beyond the encoding tests' frame sizes; nonzero offsets are
+  tested by the command processor's unit testbench only.
 - sched: frames of one channel do not overlap in the pipeline: the next frame of a channel
   starts after the previous frame's status write response (the reference ordering), which
   loses the pipeline drain at each frame boundary of a single channel.
@@ -120,20 +129,17 @@ and a small frame is mostly pipeline fill and drain.
   run end), so an abort drains after at most one group of MBs (not measured in cycles).
 - nbr: its unit testbench still builds aborted runs that end one MB after the abort in mid-row
   (dv/unit/nbr/fv_nbr_ut_frame.svh), where sch now ends them at the group's last MB.
-- Every test of doc/testplan.rst with status planned is not written yet: at the top level B
-  frames, preemption, several channels under load, the group-switch, ring-full preemption and
-  read-error races, the regulators and the CBR and VBR modes.
-- coverage: the top-level encoding tests miss the B-frame cover points
-  (``bin:cg_mb.cp_kind.b_*``, ``bin:cg_part.x_part_stype.*_x_b``,
-  ``bin:cg_slice.x_stype_height.b_x_*``; no top-level B-frame test yet) and the switch points
-  (``bin:cg_switch.cp_point.*``; nothing samples cg_switch: the top-level environment has no
-  monitor of the scheduler's channel switches), accepted in dv/coverage/known_misses.
-- coverage: the encoding tests also miss, accepted in dv/coverage/known_misses: the Intra16x16
-  vertical and plane modes (``bin:cg_i16.cp_mode.vertical``, ``bin:cg_i16.cp_mode.plane``; on
-  their content, the ramps of ``fv_venc_enc_qp_multicam`` included, the model chooses
-  horizontal and DC only); the clamped centers ``bin:cg_center.cp_side.top``,
+- Every test of doc/testplan.rst with status planned is not written yet: at the top level
+  preemption, several channels under load, the group-switch, ring-full preemption and read-error
+  races, the regulators and the CBR and VBR modes.
+- coverage: the top-level encoding tests miss the switch points (``bin:cg_switch.cp_point.*``;
+  nothing samples cg_switch: the top-level environment has no monitor of the scheduler's channel
+  switches), accepted in dv/coverage/known_misses.
+- coverage: the encoding tests also miss, accepted in dv/coverage/known_misses: the clamped
+  centers ``bin:cg_center.cp_side.top``,
   ``bin:cg_center.x_side_cause.bottom_x_frame`` and ``bin:cg_center.x_side_cause.top_x_belt``
-  (the panning tests move left, right and down only). The environment's self-test
+  (the panning tests move left, right and down only; the upward motion of
+  ``fv_venc_enc_ipb_mix_*`` clamps none on the top side). The environment's self-test
   ``fv_env_sb_cover`` hits them against the model alone. Line and branch coverage of the RTL
   from ``make test``: 97.5% of lines and 98.8% of branches (``make coverage``, in the
   clean-clone run of ``.ci/run`` below; the top-level tests on the shared models carry no line
@@ -248,10 +254,10 @@ one-row slices, multi-camera):
 - Cycles per MB at 1280x720: 216.7 over IDR + P (I 186.9, P 246.6); the average meets the 240
   of the requirements, the P frame alone does not; B frames 275.3 (above). Luma reference reads:
   978.5 bytes per MB on the panning P frame (target 1,100, met).
-- ``fv_venc_enc_perf_sensor``: at 352x288 md's block reads reached tile row 3 of the 48-row P
-  belt (rfc bank address out of range, fv_ram_sp_chk); md now reads only the partitions of each
-  job's window (doc/md.rst), which made the small sensor-node encoding tests pass, but this run
-  has not been repeated since. The requirements state no sensor-node figure, so it only prints.
+- ``fv_venc_enc_perf_sensor`` (352x288 IDR + P; the requirements state no sensor-node figure,
+  so it only prints) passes since md's region reads: 443.8 core cycles per MB (I 307.0, P 580.7),
+  739.6 luma reference bytes per MB on the P frame, slice-done latency worst 5,174 cycles (IDR
+  frame; P frame worst 1,933).
 - ``make perf`` has no test of the real-time start latency or the regulators yet.
 
 Timing at the slow corner against the clocks of the requirements, data paths only (the recovery

@@ -493,11 +493,25 @@ its output must equal the reconstruction read back from memory.
      - ``fv_venc_enc_qp_multicam``
      - cmd
      - registered
-   * - B frames with spatial direct mode
-     - B_Skip, B_Direct_16x16, bi-prediction; colocated read after its write response
-     - ``fv_venc_bframe_multicam``, ``fv_venc_bframe_sensor``
-     - sv
-     - planned
+   * - Intra16x16 vertical and plane on content made for them (a plane above vertical stripes,
+       one group slice)
+     - cg_i16 vertical and plane (the plan must hold both, from the model's decisions)
+     - ``fv_venc_enc_i16_multicam``
+     - cmd
+     - registered
+   * - B frames with spatial direct mode: one channel coding I P B B P (each B after both its
+       references, POC in display order, frame_num unchanged by the B frames); two channels at
+       once (best-effort and real-time) moving in all four directions with vertical motion,
+       one-row, group and whole-frame slices, random AXI latency, reordering and back-pressure
+     - B_Skip or B_Direct_16x16, coded B MBs and bi-prediction (from the model's decisions: the
+       plan must hold them); cg_mb B kinds, cg_part B partitions, cg_slice B heights; the colocated data read
+       from the L1 reference's buffer (a read before its write response or of the wrong buffer
+       changes the stream); belt tops of every group-start event against the model's (offsets
+       of 0 only, doc/known-issues.rst)
+     - ``fv_venc_enc_ipb_multicam``, ``fv_venc_enc_ipb_sensor``,
+       ``fv_venc_enc_ipb_mix_multicam``, ``fv_venc_enc_ipb_mix_sensor``
+     - cmd
+     - registered
    * - Preemption of a best-effort channel with a full bitstream ring (race)
      - switch points at group boundaries; context save and restore; ring full during the switch
      - ``fv_venc_preempt_ring_full_multicam``
