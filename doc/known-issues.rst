@@ -36,8 +36,11 @@ and a small frame is mostly pipeline fill and drain.
   STG_RD and STG_SEQ are not held (they belong to nal and vlc).
 - sched: CH_STATUS.BUSY can read 0 for a few cycles before CH_DESC_TAIL advances at the end of a
   status write.
-- refc: sensor-node B fills need 198 cycles per column with memory streaming at full rate (6
-  tiles of 32 beats), no margin under the 200-cycle stage budget.
+- refc: sensor-node B fills need 192 cycles per column with every tile row in the frame and
+  memory streaming at full rate (``fv_rfc_sensor``; 176.7 on average over its B frame), 8 cycles
+  under the 200-cycle stage budget; the 180 aimed at is below the 192 beat cycles of the six
+  tiles on the 64-bit bus (6 x 32 beats), which no fill writer can go under with this belt
+  geometry.
 - refc: the data of an SLVERR or DECERR fill read is written into the belt as returned; sch
   aborts the frame.
 - fme: the fractional search takes P 88 / 89 and B 171 / 178 cycles per MB (multi-camera /
@@ -165,8 +168,8 @@ Weaknesses
 - Testbench code (dv/unit, dv/tests, dv/env) is not lint-clean under Verilator -Wall and slang
   -Weverything (unused class members, sign conversions, constructor arguments named like
   members); the lint target covers the RTL.
-- refc, ideal memory: multi-camera P 273 and B 341 cycles per tile column with every tile row in
-  the frame (budget 800); sensor-node P 100, B 199 (budget 200), measured by ``fv_rfc_multicam``
+- refc, ideal memory: multi-camera P 256 and B 320 cycles per tile column with every tile row in
+  the frame (budget 800); sensor-node P 96, B 192 (budget 200), measured by ``fv_rfc_multicam``
   and ``fv_rfc_sensor`` (``make test``).
 - refc at multi-camera: the next group's first fill read can come only after the previous group's
   last release (3K + 1 >= NTC for P and B), so the group-switch race of the requirements is

@@ -269,12 +269,16 @@ segment-end column is written, the segment count (4 bits, modulo 16) increments 
 ``fil_rdone`` returns to 0 for the next segment. The entry rule of the lease block compares with
 these registers (one edge after the column's last write).
 
-Tile cost: a tile from read data takes 1 cycle to select its source and FV_TILE_Y_BEATS cycles
-of beats at the least (it moves to the write buffer at the edge of its last beat); a generated
-tile takes 1 cycle to select and 1 to move, once the write buffer is free. The write buffer is
-busy for the write (5 cycles at 16 banks, 8 at 4 banks, without bank contention) and free one
-cycle later, so a tile from read data costs 17 cycles (multi-camera) or 33 (sensor-node) and
-hides its write; generated tiles come one per 6 or 9 cycles.
+Tile cost: the writer chooses the source of the next tile (read data or generated) at the edge
+where the current tile moves to the write buffer, and takes the next column command at the
+edge where the previous command's last tile moves, so no cycle is spent between two tiles: a
+tile from read data takes FV_TILE_Y_BEATS cycles of beats at the least (it moves to the write
+buffer at the edge of its last beat, and the next tile's first beat can be taken in the next
+cycle), also across columns; a generated tile moves in the first cycle the write buffer is
+free. The write buffer is busy for the write (5 cycles at 16 banks, 8 at 4 banks, without bank
+contention) and free one cycle later, so a tile from read data costs 16 cycles (multi-camera)
+or 32 (sensor-node), the beats of the memory port at full rate, and hides the write of the tile
+before it; generated tiles come one per 6 or 9 cycles.
 
 Tile write
 ----------
@@ -412,17 +416,19 @@ Figures from the pipeline above (an analysis, not a measurement; the unit test m
 
 - Multi-camera: a segment is a group; one new tile column per column step of the wavefront,
   which codes up to four MBs (800 cycles at 200 cycles per MB). The writer needs, per P column
-  with every tile row in the frame, 16 x 17 = 272 cycles, per B column 20 x 17 = 340 cycles,
-  plus the bank contention a write meets under full read load (up to 3 cycles per tile, hidden
-  while the next tile's beats arrive); the requester's reads of the next columns overlap the
-  writes (look-ahead), so memory latency is hidden once SLIDE columns are ahead. A group start
-  costs the fetch of columns 0 .. K and the left padding: P 12 x 272 + 11 x 16 x 6 = 4,320
-  cycles, B 9 x 340 + 8 x 20 x 6 = 4,020 cycles, after the previous group's leases have drained
-  (doc/belt.rst, Group switch).
-- Sensor-node: a segment is an MB row; one column per MB. Per column the writer needs 3 x 33 =
-  99 cycles for P and 6 x 33 = 198 cycles for B (two belts), against the 200-cycle stage
-  budget; the 64-bit bus alone needs 192 beat cycles per B column, so B fills keep up only with
-  the data streaming at full rate.
+  with every tile row in the frame, 16 x 16 = 256 cycles, per B column 20 x 16 = 320 cycles
+  (the 128-bit beats of the tiles), plus the bank contention a write meets under full read
+  load (up to 3 cycles per tile, hidden while the next tile's beats arrive); the requester's
+  reads of the next columns overlap the writes (look-ahead), so memory latency is hidden once
+  SLIDE columns are ahead. A group start costs the fetch of columns 0 .. K and the left
+  padding: P 12 x 256 + 11 x 16 x 6 = 4,128 cycles, B 9 x 320 + 8 x 20 x 6 = 3,840 cycles, after
+  the previous group's leases have drained (doc/belt.rst, Group switch).
+- Sensor-node: a segment is an MB row; one column per MB. Per column the writer needs 3 x 32 =
+  96 cycles for P and 6 x 32 = 192 cycles for B (two belts), against the 200-cycle stage
+  budget: these are the beat cycles of the 64-bit bus itself (6 tiles of 32 beats), so no
+  writer can fill a B column with every tile row in the frame in fewer than 192 cycles, and B
+  fills keep up only with the data streaming at full rate (8 cycles of margin). Columns with a
+  tile row outside the frame need fewer beats (4 tiles: 128 cycles).
 - Subsampled reads: one per cycle, never stalled. Block reads: one access per cycle shared by
   the three ports and the writer.
 
@@ -479,9 +485,10 @@ row (2 tiles from read data, 1 generated), and block reads answered at edge t + 
 fill write won the arbitration).
 
 The unit tests ``fv_rfc_multicam`` and ``fv_rfc_sensor`` (dv/unit/refc), written from this page,
-doc/belt.rst and doc/interfaces.rst, run in ``make test``; with ideal memory they measure 273 (P)
-and 341 (B) cycles per tile column at multi-camera with every tile row in the frame, and 100 and
-199 at sensor-node. ``fv_rfc_sensor_srd_partial`` adds sensor-node B subsampled reads that
+doc/belt.rst and doc/interfaces.rst, run in ``make test``; with ideal memory they measure 256 (P)
+and 320 (B) cycles per tile column at multi-camera with every tile row in the frame, and 96 and
+192 at sensor-node (averages over the frames 229.3, 290.0, 88.3 and 176.7), the beat cycles of
+the tiles. ``fv_rfc_sensor_srd_partial`` adds sensor-node B subsampled reads that
 cover the 3-column lease with 4 elements (SPX one column left of the lease or at its first
 column); it checks every element inside L .. H against the reference, also those outside the
 MB's own lease, and every other element zero, and requires some of the latter. ``make synth

@@ -9,9 +9,10 @@
 //   kept from column W_mb - 1. A column of an aborted frame writes zero tiles and takes no
 //   data. When a column's last tile is written the column bound moves (fil_rdone = R + K);
 //   after the segment's last column fil_seq counts the segment and fil_rdone restarts at 0.
-// Latency: a tile from read data moves to the write buffer at the edge of its last beat; a
-//   generated tile two cycles after the previous one moved; the write buffer is free again
-//   the cycle after both stores reported done.
+// Latency: a tile from read data moves to the write buffer at the edge of its last beat and
+//   the next tile's beats are taken from the next cycle, also across commands; a generated
+//   tile moves once the write buffer is free, which it is again the cycle after both stores
+//   reported done.
 // Handshakes: fch_cmd and mem_fill_r valid/ready (the last beat of a tile waits for a free
 //   write buffer); fil_tw_valid is held with the tile stable until both stores have pulsed
 //   their done (bnk_tw_done, sub_tw_done), and is low for at least one cycle between tiles.
@@ -153,10 +154,9 @@ module fv_rfc_fill #(
   localparam integer CMD_TRLO1 = CMD_TRHI0 + RFC_TRW;  // L1 belt tile rows inside the frame
   localparam integer CMD_TRHI1 = CMD_TRLO1 + RFC_TRW;
 
-  localparam [2:0] A_IDLE = 3'd0;  // wait for a command
-  localparam [2:0] A_NEXT = 3'd1;  // choose the source of the next tile
-  localparam [2:0] A_RECV = 3'd2;  // collect a tile's beats
-  localparam [2:0] A_GEN = 3'd3;  // build a padding or zero tile into the write buffer
+  localparam [1:0] A_IDLE = 2'd0;  // wait for a command
+  localparam [1:0] A_RECV = 2'd1;  // collect a tile's beats
+  localparam [1:0] A_GEN = 2'd2;  // build a padding or zero tile into the write buffer
   localparam [1:0] PH_V = 2'd0;  // the column's own tiles (with vertical padding)
   localparam [1:0] PH_L = 2'd1;  // left padding columns after column 0
   localparam [1:0] PH_R = 2'd2;  // a right padding column
@@ -174,7 +174,7 @@ module fv_rfc_fill #(
   localparam [EW-1:0] B_TRE = FV_BELT_B_TR[EW-1:0];  // edge index of L1's tile row 0
 
   // ---------------------------------------------------------------- assembly state
-  reg [2:0] fil_st_q;  // assembly state
+  reg [1:0] fil_st_q;  // assembly state
   reg [1:0] fil_ph_q;  // phase
   reg [RFC_CMD_W-1:0] fil_cmd_q;  // command in progress
   reg fil_l_q;  // belt of the current tile
@@ -224,7 +224,6 @@ module fv_rfc_fill #(
   wire [  RFC_TRW-1:0] cur_tr = (fil_ph_q != PH_V) ? fil_idx_q :
                                 (fil_idx_q == {RFC_TRW{1'b0}}) ? c_trlo :
                                 (fil_idx_q <= c_trlo) ? fil_idx_q - 1'b1 : fil_idx_q;
-  wire cur_recv = (fil_ph_q == PH_V) && !c_zero && (cur_tr >= c_trlo) && (cur_tr <= c_trhi);
   wire [          1:0] cur_src = c_zero ? SRC_ZERO : (fil_ph_q != PH_V) ? SRC_EDGE :
                                  (cur_tr < c_trlo) ? SRC_ROW0 : SRC_ROW15;
   // Slot and ring-position bits of the current tile's column
@@ -250,7 +249,26 @@ module fv_rfc_fill #(
   wire hand = hand_recv || hand_gen;
   wire wr_done = fil_wb_q && (fil_bdone_q || bnk_tw_done) && (fil_sdone_q || sub_tw_done);
 
-  assign fch_cmd_ready    = (fil_st_q == A_IDLE);
+  // Source of the tile after the current one (taken at the hand-off edge, so that the beats
+  // of consecutive tiles from read data follow each other without a gap): tile index 0 is
+  // tr_lo, indices 1 .. tr_lo are above the frame, the others are read up to tr_hi
+  wire [RFC_TRW-1:0] nxt_idx = (fil_idx_q != c_trmax) ? fil_idx_q + 1'b1 : {RFC_TRW{1'b0}};
+  wire nxt_l = (fil_idx_q != c_trmax) ? fil_l_q : (!fil_l_q && c_kb);
+  wire [  RFC_TRW-1:0] nxt_trlo = nxt_l ? fil_cmd_q[CMD_TRLO1+:RFC_TRW] :
+                                  fil_cmd_q[CMD_TRLO0+:RFC_TRW];
+  wire [  RFC_TRW-1:0] nxt_trhi = nxt_l ? fil_cmd_q[CMD_TRHI1+:RFC_TRW] :
+                                  fil_cmd_q[CMD_TRHI0+:RFC_TRW];
+  wire nxt_v = (fil_ph_q == PH_V) && !((fil_idx_q == c_trmax) && (fil_l_q == c_kb));
+  wire                 nxt_recv = nxt_v && !c_zero &&
+                                  ((nxt_idx == {RFC_TRW{1'b0}}) ? (nxt_trlo <= nxt_trhi) :
+                                   ((nxt_idx > nxt_trlo) && (nxt_idx <= nxt_trhi)));
+  // First tile of an offered command: L0's tile row tr_lo, read unless padding or aborted
+  wire [RFC_TRW-1:0] new_trlo = fch_cmd_data[CMD_TRLO0+:RFC_TRW];
+  wire [RFC_TRW-1:0] new_trhi = fch_cmd_data[CMD_TRHI0+:RFC_TRW];
+  wire new_recv = !fch_cmd_data[CMD_PADR] && !fch_cmd_data[CMD_ZERO] && (new_trlo <= new_trhi);
+
+  // The next command is taken in idle or at the hand-off of the previous command's last tile
+  assign fch_cmd_ready    = (fil_st_q == A_IDLE) || (hand && cmd_last);
   // The last beat of a tile is taken only into a free write buffer (from registers only)
   assign mem_fill_r_ready = (fil_st_q == A_RECV) && (!r_last_beat || !fil_wb_q);
 
@@ -290,41 +308,32 @@ module fv_rfc_fill #(
       fil_pi_q   <= {(FV_MBX_W + 1) {1'b0}};
       fil_beat_q <= {BW{1'b0}};
     end else begin
-      case (fil_st_q)
-        A_IDLE: begin
-          if (fch_cmd_valid) begin
-            fil_ph_q  <= fch_cmd_data[CMD_PADR] ? PH_R : PH_V;
-            fil_l_q   <= 1'b0;
-            fil_idx_q <= {RFC_TRW{1'b0}};
-            fil_pi_q  <= {(FV_MBX_W + 1) {1'b0}};
-            fil_st_q  <= A_NEXT;
-          end
+      if (fil_st_q == A_RECV) begin
+        if (r_fire) begin
+          fil_beat_q <= r_last_beat ? {BW{1'b0}} : fil_beat_q + 1'b1;
         end
-        A_NEXT:  fil_st_q <= cur_recv ? A_RECV : A_GEN;
-        A_RECV: begin
-          if (r_fire) begin
-            fil_beat_q <= r_last_beat ? {BW{1'b0}} : fil_beat_q + 1'b1;
-          end
-        end
-        default: ;
-      endcase
+      end
       // Next tile after a hand-off: tile rows, then the next belt, then the next padding
       // column; the command ends with its last tile
-      if (hand) begin
-        fil_st_q <= cmd_last ? A_IDLE : A_NEXT;
-        if (fil_idx_q != c_trmax) begin
-          fil_idx_q <= fil_idx_q + 1'b1;
-        end else begin
-          fil_idx_q <= {RFC_TRW{1'b0}};
-          fil_l_q   <= !fil_l_q && c_kb;
-          if (fil_l_q == c_kb) begin
-            if ((fil_ph_q == PH_V) && c_first) begin
-              fil_ph_q <= PH_L;
-            end else if (fil_ph_q == PH_L) begin
-              fil_pi_q <= fil_pi_q + 1'b1;
-            end
+      if (hand && !cmd_last) begin
+        fil_st_q  <= nxt_recv ? A_RECV : A_GEN;
+        fil_idx_q <= nxt_idx;
+        fil_l_q   <= nxt_l;
+        if ((fil_idx_q == c_trmax) && (fil_l_q == c_kb)) begin
+          if ((fil_ph_q == PH_V) && c_first) begin
+            fil_ph_q <= PH_L;
+          end else if (fil_ph_q == PH_L) begin
+            fil_pi_q <= fil_pi_q + 1'b1;
           end
         end
+      end else if (fch_cmd_valid && fch_cmd_ready) begin
+        fil_ph_q  <= fch_cmd_data[CMD_PADR] ? PH_R : PH_V;
+        fil_l_q   <= 1'b0;
+        fil_idx_q <= {RFC_TRW{1'b0}};
+        fil_pi_q  <= {(FV_MBX_W + 1) {1'b0}};
+        fil_st_q  <= new_recv ? A_RECV : A_GEN;
+      end else if (hand) begin
+        fil_st_q <= A_IDLE;
       end
     end
   end
@@ -367,7 +376,7 @@ module fv_rfc_fill #(
 
   // ---------------------------------------------------------------- datapath registers
   always @(posedge clk) begin
-    if ((fil_st_q == A_IDLE) && fch_cmd_valid) begin
+    if (fch_cmd_valid && fch_cmd_ready) begin
       fil_cmd_q <= fch_cmd_data;
     end
     for (b = 0; b < BEATS - 1; b = b + 1) begin
