@@ -357,7 +357,16 @@ released every lease and the new columns -K .. K are complete (2 FT > NTC in eve
 configuration: the first MB of a group can never overlap the last MB of the previous group).
 Because the first K positions are left padding, written from column 0 (position K), the new
 segment's first writes wait for position K to be admitted; at multi-camera this is the old
-segment's full release. The cost of a switch is therefore the drain of the leases from coarse
+segment's full release. Position K is admitted once u + 2K + K + 1 <= NTC, so the new segment's
+first fill read and write can come while the old segment's last bottom-row MB (u = 1) still
+holds its lease and reads exactly when NTC >= 3K + 2. Of the four belts only the sensor-node B
+belt (NTC 5, K 1) meets it; the others would need NTC = 35 (MC P, 143,360 bytes), 26 (MC B, two
+belts of 66,560 bytes) and 11 (SN P, 8,448 bytes), each above the configuration's belt store
+(131,072 and 8,192 bytes). Within those stores the overlap needs either a smaller K (K <=
+floor((NTC - 2) / 3): MC P 10, MC B 7, SN P 2, which narrows CLAMP_X and changes the motion
+search) or a fill order that reads column 0 before position K is admitted and holds its TR tiles
+per belt outside the ring until then (a buffer of 4,096 to 5,120 bytes at multi-camera); neither
+is part of this specification. The cost of a switch is therefore the drain of the leases from coarse
 search to luma motion compensation plus the fetch of columns 0 .. K (MC P: 12 columns of 16
 tiles, 49,152 bytes). A channel switch at a group boundary is the same case. The sensor-node's
 row switch within a group is the same case too: each row is a segment with its own BT and its

@@ -171,10 +171,15 @@ Weaknesses
 - refc, ideal memory: multi-camera P 256 and B 320 cycles per tile column with every tile row in
   the frame (budget 800); sensor-node P 96, B 192 (budget 200), measured by ``fv_rfc_multicam``
   and ``fv_rfc_sensor`` (``make test``).
-- refc at multi-camera: the next group's first fill read can come only after the previous group's
-  last release (3K + 1 >= NTC for P and B), so the group-switch race of the requirements is
-  reached only with its padding positions; the unit test sees reads of a segment during the next
-  one's fills at sensor-node only.
+- refc: the next segment's first fill read and write can come while the previous segment's
+  last MBs still read only where NTC >= 3K + 2 (doc/belt.rst, Group switch), which the sensor-node
+  B belt meets and the multi-camera P and B belts and the sensor-node P belt do not within the
+  belt stores of the requirements (they would need 35, 26 and 11 tile columns); a smaller K or a
+  column-0 buffer outside the ring would be needed and is not specified. So the group-switch race
+  of the requirements is reached at multi-camera only through its padding positions, and the
+  switch costs the fill of columns 0 .. K after the last release. Reads of the old segment
+  issued after the next segment's first fill write: P 0, B 0 (``fv_rfc_multicam``); P 0, B 225
+  (``fv_rfc_sensor``), B 1,046 (``fv_rfc_sensor_srd_partial``).
 - Verilator 5.052: nonblocking writes to one interface signal from a module process and from a
   class (virtual interface) lose the module's write, and several variable part-select writes to
   one vector in a time step keep only the last; testbenches drive each signal from one place.

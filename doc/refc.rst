@@ -488,7 +488,10 @@ The unit tests ``fv_rfc_multicam`` and ``fv_rfc_sensor`` (dv/unit/refc), written
 doc/belt.rst and doc/interfaces.rst, run in ``make test``; with ideal memory they measure 256 (P)
 and 320 (B) cycles per tile column at multi-camera with every tile row in the frame, and 96 and
 192 at sensor-node (averages over the frames 229.3, 290.0, 88.3 and 176.7), the beat cycles of
-the tiles. ``fv_rfc_sensor_srd_partial`` adds sensor-node B subsampled reads that
+the tiles. They also count the block and subsampled reads of a segment issued after the next
+segment's first fill write (the cycle the writer takes the last beat of that segment's first
+tile): 0 in both frame kinds at multi-camera and in P frames at sensor-node, as doc/belt.rst
+(Group switch) predicts for NTC < 3K + 2; 225 of the sensor-node B reads in ``fv_rfc_sensor``. ``fv_rfc_sensor_srd_partial`` adds sensor-node B subsampled reads that
 cover the 3-column lease with 4 elements (SPX one column left of the lease or at its first
 column); it checks every element inside L .. H against the reference, also those outside the
 MB's own lease, and every other element zero, and requires some of the latter. ``make synth

@@ -28,6 +28,7 @@ class fv_rfc_lease_drv;
   int n_rel;
   int max_held;
   int n_rd_old;  // reads of a segment whose successor fills
+  int n_rd_old_wr[2];  // ... issued after the successor's first tile was written (P, B)
   // Read context (doc/refc.rst, Read context): segment of the latest grant and the rightmost
   // lease column H granted in it
   fv_rfc_seg ctx_seg;
@@ -151,6 +152,7 @@ class fv_rfc_lease_drv;
         int       py = pick(bt / 4, (bt + GEO_ROWS[kb] - FV_RD_BLK) / 4);
         bport[p].issue(mb, l, px, py);
         if (mb.seg.idx < fill_seg_latest) n_rd_old++;
+        if (mb.seg.idx < fill_wr_seg_latest) n_rd_old_wr[kb]++;
       end
     end
     if (sport.idle() && $urandom_range(0, 99) < srd_pct) begin
@@ -178,6 +180,7 @@ class fv_rfc_lease_drv;
       end
       sport.issue(mb, l, spx, spy);
       if (mb.seg.idx < fill_seg_latest) n_rd_old++;
+      if (mb.seg.idx < fill_wr_seg_latest) n_rd_old_wr[kb]++;
     end
   endfunction
 

@@ -197,6 +197,7 @@ class fv_rfc_mem;
     if (beat == 0 && s.col_beat0[c] < 0) s.col_beat0[c] = cyc;
     if (beat == FV_TILE_Y_BEATS - 1) begin
       s.col_done[c]++;
+      if (s.idx > fill_wr_seg_latest) fill_wr_seg_latest = s.idx;
       void'(rd_addr.pop_front());
       void'(rd_due.pop_front());
       void'(rd_drop.pop_front());

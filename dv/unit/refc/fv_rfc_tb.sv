@@ -469,6 +469,14 @@ module fv_rfc_tb;
         "while the next one fills"
       )
     };
+    summary = {
+      summary,
+      $sformatf(
+        " (P %0d and B %0d of them issued after the next segment's first fill write)",
+        lsd.n_rd_old_wr[0],
+        lsd.n_rd_old_wr[1]
+      )
+    };
     summary = {summary, $sformatf(", fill rule slack at least %0d positions", mem.min_slack)};
     fv_ut_report::finish(summary);
   end

@@ -53,6 +53,10 @@ package fv_rfc_ut_pkg;
   // Segment number of the latest fill read taken by the memory model (fv_rfc_mem), for the
   // count of reads of an older segment during the next one's fill
   int fill_seg_latest = -1;
+  // Segment number of the latest tile whose last beat the fill writer has taken (the tile then
+  // moves to the write buffer and is written into the belt in the next cycles), for the count
+  // of reads of an older segment issued after the next one's first fill write
+  int fill_wr_seg_latest = -1;
   // Ring positions counted without wrap (doc/belt.rst, Physical columns and the column ring):
   // the next segment's base position B and the left bound's position L_pos, which the lease
   // driver moves at the releases of bottom-row MBs (doc/refc.rst, Release). A restart of the
