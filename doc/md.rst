@@ -59,8 +59,8 @@ context query and response, and md keeps its own part of it to the loop plus a f
    nbr cq/cr <-----> |   fv_md_fin   entry, copy, context               |
                      |   fv_md_fmot  slot motion; fv_md_reach MC test   |
                      |   fv_md_fjob  prediction jobs of the 3 slots     |
-   md_rfc_brd <----> |   fv_md_brarb + 2 x fv_md_breg (one per list)    |
-                     |   2 x fv_md_interp  luma quarter-pel, 1 row/cycle|
+   md_rfc_brd <----> |   fv_md_brarb + 4 x fv_md_breg (two per list)    |
+                     |   4 x fv_md_interp  luma quarter-pel, 1 row/cycle|
                      |   fv_md_pst   prediction store, bi average       |
    md_mc_crd  <----> |   fv_md_crq   chroma reads, fv_md_cmc            |
                      |   fv_md_intra Intra16x16 and chroma decisions:   |
@@ -139,8 +139,8 @@ Modules
    * - ``fv_md_interp``
      - 6 after window row r + 5
      - F: quarter-pel luma interpolation (clause 8.4.2.2.1) of one block of one list, one output
-       row of up to 16 samples a cycle from a stream of 21-sample window rows; one instance
-       per list as built (`F as built`_)
+       row of up to 16 samples a cycle from a stream of 21-sample window rows; two instances
+       per list
    * - ``fv_md_cmc``
      - 2 after area row r + 1
      - F: chroma prediction of one list for the skip test (clause 8.4.2.2.2), one row of eight
@@ -331,8 +331,8 @@ Buffers
        the chunks it covers in one cycle; a window row is read in one cycle)
      - the partition cover of a prediction job's window (at most 24 x 24 samples, `F:
        candidates`_, Belt reads); two, so that the reads of the next job overlap the streaming
-       of the current one. 9 Kbit per instance, two instances
-       (one per list): the largest flip-flop array of the unit; each row is a register of its
+       of the current one. 9 Kbit per instance, four instances
+       (two per list): the largest flip-flop array of the unit; each row is a register of its
        own, so that synthesis keeps no memory array (the flow refuses arrays above 4,096 bits)
    * - prediction store (``fv_md_pst``)
      - 16 x 128 flip-flops per candidate slot, three slots (skip or direct, type 0, type 1),
@@ -418,9 +418,14 @@ every MV of a used list passes.
 Prediction jobs. Each inter candidate becomes a list of *jobs*: one (list, MV, rectangle) per
 partition and used list (16x16, 16x8, 8x16 or 8x8 rectangles). Direct motion has at most two
 distinct MVs per list (mvLX and the zero MV where colZeroFlag applies, clause 8.4.1.2.2); its
-quadrants become one 16x16 job when all four use the same MV, else four 8x8 jobs. The jobs of a
-bi-predicted partition run on both interpolators in the same cycles; jobs of one list run in
-slot order, then partition order.
+quadrants become one 16x16 job when all four use the same MV, else four 8x8 jobs. Jobs are
+issued in *steps*, in slot order, then partition order: a step issues the jobs of one partition
+(one per list its direction uses) to the ``fv_md_breg`` and ``fv_md_interp`` pair of instance n
+of each such list, in one cycle once every one of those ``fv_md_breg`` takes a job; n is 0 for the
+MB's first step and alternates from step to step, so consecutive partitions are read and
+interpolated on different instances and the streaming of one overlaps the other. The two
+instances of a list never hold jobs of the same partition, so they never write the same samples
+of the prediction store.
 
 Belt reads (``fv_md_breg``). A job of w x h samples (w, h = 8 or 16) at (4 px4, 4 py4) inside
 the MB has the integer window columns ``WX .. WX + w + 4`` and rows ``WY .. WY + h + 4``, with
@@ -452,12 +457,12 @@ cycle; a job whose buffer is full when the previous job's last row leaves follow
 cycle. Region reuse (a job whose window lies in the region already held skips its reads) is not
 built; it would save block-port accesses for jobs with nearby MVs.
 
-Interpolation (``fv_md_interp``, two per list in this plan, one per list as built).
+Interpolation (``fv_md_interp``, two per list, each fed by its own ``fv_md_breg``).
 ``fv_md_breg`` streams a job's integer window from the region buffer one row a cycle, aligned to
 21 samples (window row i is reference row
-iy - 2 + i, columns ix - 2 .. ix + 18; an 8-wide job uses the first 13), into one of the two
-interpolators of the job's list (jobs alternate between them; the L0 and L1 jobs of a
-bi-predicted partition use the same instance index in the same cycles). Stages: s1 the row and
+iy - 2 + i, columns ix - 2 .. ix + 18; an 8-wide job uses the first 13), into its
+interpolator (the job's instance of the step rule above; the L0 and L1 jobs of a bi-predicted
+partition use the same instance index and are issued in the same cycle). Stages: s1 the row and
 the horizontal pair sums; s2 b1 of the row, pushed with the row into six-row windows; from the
 sixth row of a job on, every push starts an output row r = i - 5: s3 the vertical pair sums
 (samples for h1 at 17 columns, b1 for j1), s4 h1 and j1, s5 ``b = Clip1((b1 + 16) >> 5)`` of
@@ -547,14 +552,15 @@ F as built
 ``fv_md_f`` and the modules it instantiates realize `F: candidates`_ with these differences
 from the plan above, all in the direction of fewer units and one MB at a time:
 
-- One ``fv_md_breg`` and one ``fv_md_interp`` per list (two of each, not four);
-  ``fv_md_brarb`` shares ``md_rfc_brd`` between the two (round-robin into an output register;
-  a 16-entry owner FIFO steers the in-order responses and limits the reads outstanding).
+- ``fv_md_brarb`` shares ``md_rfc_brd`` between the four ``fv_md_breg`` (round-robin into an
+  output register, the priority moving to the requester after the winner; a 16-entry owner FIFO
+  steers the in-order responses and limits the reads outstanding).
 - The chroma reference buffer is not built: the nine beats of each ``md_mc_crd`` response go
   straight into one ``fv_md_cmc`` as they arrive (the port has no back-pressure, and the
   beats of the requests of one MB arrive in request order), and its rows are written into
   slot 0's chroma in the prediction store with the request's quadrant mask.
-- Bi-prediction averaging in ``fv_md_pst``: each list writes the rows of its own jobs; a
+- Bi-prediction averaging in ``fv_md_pst``: each interpolator writes the rows of its own jobs
+  (a row counter per interpolator); a
   bi-predicted row half is stored as is by the first list and averaged with the stored half
   by the second (a flag per slot, row and half), or averaged with the other list's row when
   both arrive in the same cycle. The two lists' jobs therefore need not run in lockstep.
@@ -1066,8 +1072,8 @@ BRD_LAT = 7, chroma read latency R):
        intra prediction writes (24, overlapped), push to L
 
 The worst-case F time of this plan is about 170 cycles with uncontended block reads and R <=
-130; P MBs need about half. F as built has one interpolator per list and holds one MB from its
-header to its push; its measured figures are in `Status`_. Contention on the block port (rfn, mc
+130; P MBs need about half. F as built has the two interpolators per list of this plan and holds
+one MB from its header to its push; its measured figures are in `Status`_. Contention on the block port (rfn, mc
 and the fill writer share it, doc/refc.rst)
 and chroma read latency above 130 cycles lengthen F directly; these are the figures the unit
 test must measure. The average over I, P and B frames, not the worst case, is what the
@@ -1241,42 +1247,45 @@ Unit tests with the unit as this page describes it (dv/unit/md; measurement phas
 8x4-MB I, P and B frame, every neighbour ready, BRD_LAT = 7, chroma read latency 40,
 reconstruction's coding-final write-back 4 cycles after md's header; the mean is the
 steady-state cycles per MB from the fifth MB's header to the last, the longest the longest
-header-to-header interval in the same range):
+header-to-header interval in the same range, and the count of those 27 intervals above the
+200-cycle stage budget):
 
 .. list-table::
    :header-rows: 1
    :widths: 28 24 24 24
 
    * - Test
-     - I mean / longest
-     - P mean / longest
-     - B mean / longest
+     - I mean / longest / above
+     - P mean / longest / above
+     - B mean / longest / above
    * - ``fv_md_multicam``
-     - 182.3 / 202
-     - 183.0 / 211
-     - 187.0 / 215
+     - 182.3 / 202 / 1
+     - 180.9 / 207 / 2
+     - 181.9 / 207 / 2
    * - ``fv_md_sensor``
-     - 196.0 / 214
-     - 195.7 / 221
-     - 199.5 / 245
+     - 196.0 / 214 / 1
+     - 193.7 / 219 / 2
+     - 193.2 / 219 / 3
 
 Every block read of these runs lay inside the lease columns and the belt rows of the MB (the
-tests count the reads outside: 0 of 8,885 at multi-camera, 0 of 29,917 at sensor-node), and
-every header, write-back and md to tq word matched the model. Sensor-node figures are set by the
-rows-in-turn chain (`Cycle budget`_): the MBs above the mean are Intra16x16 winners whose
-Intra4x4 cost reaches BJ only late (their luma is copied after the decision), Intra4x4 winners
-whose F best is inter (24 words after the decision), and B MBs whose F work outlasts the loop
-(B_8x8 with bi-prediction: prediction jobs on one interpolator per list, then four MVP rounds).
-The sensor-node B mean is 0.5 cycle under the budget: the second interpolator per list of the
-plan is the change that would shorten F's part.
+tests count the reads outside: 0 at both configurations), and every header, write-back and md
+to tq word matched the model. With one interpolator per list the same measurement gave B 187.0
+/ 215 (multi-camera) and 199.5 / 245 (sensor-node); the second interpolator per list took the B
+means to 181.9 and 193.2 and the longest B intervals to 207 and 219. Sensor-node figures are set
+by the rows-in-turn chain (`Cycle budget`_; 193 cycles per MB for a B MB whose F work ends
+within the loop): MBs above it are Intra16x16 winners whose Intra4x4 cost reaches BJ only late,
+Intra4x4 winners whose F best is inter (24 words after the decision) and inter MBs whose F work
+still outlasts the loop. The per-MB intervals of the measurement phase are printed with
+``+mb_trace``: in the sensor-node B frame the three above the budget are an Intra4x4 winner
+(219) and two B inter MBs (201, delivered types 8x16 and B_8x8, and 203, types 16x16 and 16x8),
+so B MBs above the 200-cycle budget remain.
 
 Found and fixed with this bench: ``fv_md_mvp`` counted sub_mb_type 3 (B_Bi_8x8) as 3 bits
 instead of len_ue(3) = 5, so that a B_8x8 quadrant could prefer a bi-predicted search choice
 over direct where the model chose direct; ``fv_md_breg`` kept its region buffers as one array,
 which the synthesis flow refuses (each row is now a register of its own).
 
-Not built: region reuse in ``fv_md_breg`` (every job reads its region); the second
-interpolator per list.
+Not built: region reuse in ``fv_md_breg`` (every job reads its region).
 
 Timing: an ORFS synthesis of the unit alone (``make synth SYNTH_TOP=fv_md SYNTH_F=rtl/md/md.f
 SYNTH_SDC=syn/fv_unit.sdc``: 2,000 ps clock, 500 ps input and output delays, slow corner) of

@@ -1,9 +1,10 @@
 // fv_md_brarb: belt block-read port of mode decision's F sub-stage (doc/md.rst, F: candidates,
-//   Belt reads): two requesters (the fv_md_breg of list 0 and of list 1) share md_rfc_brd.
-// Function: a round-robin choice between the two request streams loads the output register
-//   when it is empty or being taken and the owner FIFO has room; the owner of every request
-//   goes into the owner FIFO in request order, and each response (in request order, doc/
-//   interfaces.rst, Belt read ports) is steered to the owner at its head.
+//   Belt reads): the four requesters (the two fv_md_breg of list 0 and the two of list 1)
+//   share md_rfc_brd.
+// Function: a round-robin choice among the request streams loads the output register when it
+//   is empty or being taken and the owner FIFO has room; the owner of every request goes into
+//   the owner FIFO in request order, and each response (in request order, doc/interfaces.rst,
+//   Belt read ports) is steered to the owner at its head.
 // Latency: a request leaves the cycle after its transfer from the requester; responses are
 //   steered in the cycle they arrive (combinational from the owner FIFO head).
 // Handshakes: requester streams valid/ready (ready depends on md_rfc_brd_ready in the same
@@ -16,12 +17,12 @@ module fv_md_brarb #(
   // Clock and reset
   input  wire               clk,               // clock
   input  wire               rst_n,             // reset, active low, asynchronous
-  // Requester streams, requester r at bit r
-  input  wire [        1:0] md_ba_req_valid,   // request offered
-  output wire [        1:0] md_ba_req_ready,   // request taken
-  input  wire [2*REQ_W-1:0] md_ba_req_data,    // request of requester r at [REQ_W r +: REQ_W]
+  // Requester streams, requester r at bit r (r = 2 n + l: instance n of list l)
+  input  wire [        3:0] md_ba_req_valid,   // request offered
+  output wire [        3:0] md_ba_req_ready,   // request taken
+  input  wire [4*REQ_W-1:0] md_ba_req_data,    // request of requester r at [REQ_W r +: REQ_W]
   // Responses steered to the requesters
-  output wire [        1:0] md_ba_rsp_valid,   // response of requester r
+  output wire [        3:0] md_ba_rsp_valid,   // response of requester r
   // Belt block-read port (rfc)
   output reg                md_rfc_brd_valid,  // request offered
   input  wire               md_rfc_brd_ready,  // request taken
@@ -38,26 +39,37 @@ module fv_md_brarb #(
   endgenerate
 
   // ---------------------------------------------------------------------------------------
-  // Choice: requester 1 wins when it requests and either requester 0 does not or it is 1's turn
+  // Choice: the first requesting stream at or after the priority pointer (rotating by one
+  // past the winner), so that a waiting requester is served after at most three others
   // ---------------------------------------------------------------------------------------
-  reg        md_ba_pri_q;  // 1: requester 1 has priority
+  reg  [1:0] md_ba_pri_q;  // requester with the highest priority
   wire       md_ba_own_ready;
   wire       md_ba_take = md_rfc_brd_valid && md_rfc_brd_ready;
   wire       md_ba_can = (!md_rfc_brd_valid || md_ba_take) && md_ba_own_ready;
-  wire       md_ba_pick1 = md_ba_req_valid[1] && (!md_ba_req_valid[0] || md_ba_pri_q);
-  wire [1:0] md_ba_gnt = md_ba_pick1 ? 2'b10 : {1'b0, md_ba_req_valid[0]};
-  wire       md_ba_load = md_ba_can && (md_ba_gnt != 2'b00);
+  // Requests rotated so that bit 0 is the priority requester
+  wire [6:0] md_ba_dbl = {md_ba_req_valid[2:0], md_ba_req_valid};
+  wire [2:0] md_ba_rot = md_ba_dbl[{1'b0, md_ba_pri_q}+:3];
+  wire [1:0] md_ba_ofs = md_ba_rot[0] ? 2'd0 : md_ba_rot[1] ? 2'd1 : md_ba_rot[2] ? 2'd2 : 2'd3;
+  wire [1:0] md_ba_pick = md_ba_pri_q + md_ba_ofs;  // winner (when any requests)
+  wire       md_ba_any = (md_ba_req_valid != 4'b0000);
+  wire       md_ba_load = md_ba_can && md_ba_any;
+  wire [3:0] md_ba_gnt = md_ba_any ? (4'b0001 << md_ba_pick) : 4'b0000;
 
-  assign md_ba_req_ready = md_ba_can ? md_ba_gnt : 2'b00;
+  assign md_ba_req_ready = md_ba_can ? md_ba_gnt : 4'b0000;
+
+  // Request of the winner
+  wire [REQ_W-1:0] md_ba_sel = md_ba_pick[1] ?
+      (md_ba_pick[0] ? md_ba_req_data[3*REQ_W+:REQ_W] : md_ba_req_data[2*REQ_W+:REQ_W]) :
+      (md_ba_pick[0] ? md_ba_req_data[REQ_W+:REQ_W] : md_ba_req_data[0+:REQ_W]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       md_rfc_brd_valid <= 1'b0;
-      md_ba_pri_q      <= 1'b0;
+      md_ba_pri_q      <= 2'd0;
     end else begin
       if (md_ba_load) begin
         md_rfc_brd_valid <= 1'b1;
-        md_ba_pri_q      <= !md_ba_pick1;
+        md_ba_pri_q      <= md_ba_pick + 2'd1;
       end else if (md_ba_take) begin
         md_rfc_brd_valid <= 1'b0;
       end
@@ -66,19 +78,19 @@ module fv_md_brarb #(
 
   always @(posedge clk) begin
     if (md_ba_load) begin
-      md_rfc_brd_data <= md_ba_pick1 ? md_ba_req_data[REQ_W+:REQ_W] : md_ba_req_data[0+:REQ_W];
+      md_rfc_brd_data <= md_ba_sel;
     end
   end
 
   // ---------------------------------------------------------------------------------------
   // Owner FIFO: pushed when a request loads the output register, popped by each response
   // ---------------------------------------------------------------------------------------
-  wire             md_ba_own_head;
+  wire [      1:0] md_ba_own_head;
   wire             md_ba_own_valid;
   wire [LVL_W-1:0] md_ba_own_level;
 
   fv_fifo_sync #(
-    .WIDTH  (1),
+    .WIDTH  (2),
     .DEPTH  (OWN_DEPTH),
     .OUT_REG(0),
     .LEVEL_W(LVL_W)
@@ -87,7 +99,7 @@ module fv_md_brarb #(
     .rst_n    (rst_n),
     .in_valid (md_ba_load),
     .in_ready (md_ba_own_ready),
-    .in_data  (md_ba_pick1),
+    .in_data  (md_ba_pick),
     .out_valid(md_ba_own_valid),
     .out_ready(md_rfc_brd_rvalid),
     .out_data (md_ba_own_head),
@@ -96,6 +108,6 @@ module fv_md_brarb #(
 
   wire unused_ba = |{md_ba_own_valid, md_ba_own_level};
 
-  assign md_ba_rsp_valid = md_rfc_brd_rvalid ? {md_ba_own_head, !md_ba_own_head} : 2'b00;
+  assign md_ba_rsp_valid = md_rfc_brd_rvalid ? (4'b0001 << md_ba_own_head) : 4'b0000;
 
 endmodule

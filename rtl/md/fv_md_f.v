@@ -2,7 +2,7 @@
 //   candidate predictions, skip test, SATD, MVPs, rates, intra decisions and F's best.
 // Function: fv_md_fin takes the MB (copy into the source registers and the FLB half, context);
 //   then fv_md_intra runs, fv_md_reach tests slot 0, fv_md_fjob sends the prediction jobs of
-//   the three slots to one fv_md_breg and fv_md_interp per list (fv_md_brarb shares the block
+//   the three slots to two fv_md_breg and fv_md_interp per list (fv_md_brarb shares the block
 //   port) into fv_md_pst, fv_md_crq reads and predicts slot 0's chroma; fv_md_satd takes each
 //   slot once its prediction is complete, fv_md_skip tests slot 0, fv_md_mvp sends the MVP
 //   jobs (plain types and P_Skip at once, B_8x8 after its SATDs), fv_md_rate costs the plain
@@ -573,24 +573,24 @@ module fv_md_f #(
   // ---------------------------------------------------------------------------------------
   // Prediction jobs, belt reads, interpolation, prediction store
   // ---------------------------------------------------------------------------------------
-  wire [           1:0] md_f_job_valid;
-  wire [           1:0] md_f_job_ready;
+  wire [           3:0] md_f_job_valid;  // job to breg i = 2 n + l (instance n of list l)
+  wire [           3:0] md_f_job_ready;
   wire [           1:0] md_f_job_px4;
   wire [           1:0] md_f_job_py4;
   wire [           1:0] md_f_job_h16;
   wire [           1:0] md_f_job_w16;
   wire [      2*MW-1:0] md_f_job_mv;
   wire [   2*JSB_W-1:0] md_f_job_sb;
-  wire [           1:0] md_f_yd_valid;
-  wire [           3:0] md_f_yd_slot;
+  wire [           3:0] md_f_yd_valid;
+  wire [           7:0] md_f_yd_slot;
   wire [           2:0] md_f_slot_done;
-  wire [           1:0] md_f_br_valid;
-  wire [           1:0] md_f_br_ready;
-  wire [2*FV_BRQ_W-1:0] md_f_br_data;
-  wire [           1:0] md_f_br_rvalid;
-  wire [           1:0] md_f_ip_valid;
-  wire [     2*128-1:0] md_f_ip_data;
-  wire [   2*JSB_W-1:0] md_f_ip_sb;
+  wire [           3:0] md_f_br_valid;
+  wire [           3:0] md_f_br_ready;
+  wire [4*FV_BRQ_W-1:0] md_f_br_data;
+  wire [           3:0] md_f_br_rvalid;
+  wire [           3:0] md_f_ip_valid;
+  wire [     4*128-1:0] md_f_ip_data;
+  wire [   4*JSB_W-1:0] md_f_ip_sb;
 
   fv_md_fjob #(
     .MV2_W(MW)
@@ -616,9 +616,11 @@ module fv_md_f #(
     .md_fj_slot_done  (md_f_slot_done)
   );
 
+  // Two fv_md_breg and fv_md_interp per list: instance i = 2 n + l serves list l = i % 2
   genvar gl;
   generate
-    for (gl = 0; gl < 2; gl = gl + 1) begin : g_list
+    for (gl = 0; gl < 4; gl = gl + 1) begin : g_ip
+      localparam integer LI = gl % 2;  // list of the instance
       wire             row_valid;
       wire             row_first;
       wire [ 21*8-1:0] row_data;
@@ -657,15 +659,15 @@ module fv_md_f #(
         .rst_n            (rst_n),
         .md_br_job_valid  (md_f_job_valid[gl]),
         .md_br_job_ready  (md_f_job_ready[gl]),
-        .md_br_job_list   (gl == 1),
+        .md_br_job_list   (LI == 1),
         .md_br_job_mbx    (md_f_mbx),
         .md_br_job_mby    (md_f_mby),
         .md_br_job_px4    (md_f_job_px4),
         .md_br_job_py4    (md_f_job_py4),
-        .md_br_job_h16    (md_f_job_h16[gl]),
-        .md_br_job_w16    (md_f_job_w16[gl]),
-        .md_br_job_mv     (md_f_job_mv[gl*MW+:MW]),
-        .md_br_job_sb     (md_f_job_sb[gl*JSB_W+:JSB_W]),
+        .md_br_job_h16    (md_f_job_h16[LI]),
+        .md_br_job_w16    (md_f_job_w16[LI]),
+        .md_br_job_mv     (md_f_job_mv[LI*MW+:MW]),
+        .md_br_job_sb     (md_f_job_sb[LI*JSB_W+:JSB_W]),
         .md_rfc_brd_valid (md_f_br_valid[gl]),
         .md_rfc_brd_ready (md_f_br_ready[gl]),
         .md_rfc_brd_data  (md_f_br_data[gl*FV_BRQ_W+:FV_BRQ_W]),

@@ -1,9 +1,10 @@
 // fv_md_fjob: prediction-job sequencer of mode decision's F sub-stage (doc/md.rst, F:
 //   candidates, Prediction jobs): turns the three inter candidate slots into belt-read jobs for
-//   the fv_md_breg of each list and reports when each slot's luma prediction is complete.
+//   the two fv_md_breg of each list and reports when each slot's luma prediction is complete.
 // Function: slots in order 0, 1, 2 (invalid slots are passed over), partitions in mbPartIdx
 //   order; a step issues the job of every list the partition's direction uses to that list's
-//   fv_md_breg, all in one cycle once every needed fv_md_breg is ready. Slot 0 with a merged
+//   fv_md_breg of instance n, all in one cycle once every needed one is ready; n alternates
+//   from step to step (0 after the start). Slot 0 with a merged
 //   list (direct motion with one MV for the four quadrants) issues that list's job once as a
 //   16x16 block at partition 0. Each job's rows are counted per slot (expected rows at the
 //   issue, written rows from the prediction store's events); a slot is complete when all its
@@ -26,8 +27,8 @@ module fv_md_fjob #(
   input  wire [3*8*MV2_W-1:0] md_fj_smv,          // MV of slot s, element 2k + l
   input  wire [          1:0] md_fj_merge,        // slot 0: list l has one 16x16 job
   // Jobs to the bregs (list l at bit l)
-  output reg  [          1:0] md_fj_job_valid,    // job offered to list l's breg
-  input  wire [          1:0] md_fj_job_ready,    // breg l takes a job
+  output reg  [          3:0] md_fj_job_valid,    // job offered to breg 2 n + l (list l)
+  input  wire [          3:0] md_fj_job_ready,    // breg 2 n + l takes a job
   output reg  [          1:0] md_fj_job_px4,      // block origin in 4-pixel units (both lists)
   output reg  [          1:0] md_fj_job_py4,
   output reg  [          1:0] md_fj_job_h16,      // list l's job has 16 rows (else 8)
@@ -35,8 +36,8 @@ module fv_md_fjob #(
   output reg  [  2*MV2_W-1:0] md_fj_job_mv,       // MV of list l's job at [MV2_W l +: MV2_W]
   output reg  [      2*7-1:0] md_fj_job_sb,       // {slot, px2, py2, h16, w16, bi} of list l
   // Rows written (prediction store events)
-  input  wire [          1:0] md_fj_ydone_valid,  // a row of list l was written
-  input  wire [      2*2-1:0] md_fj_ydone_slot,   // its slot
+  input  wire [          3:0] md_fj_ydone_valid,  // a row of interpolator 2 n + l was written
+  input  wire [      4*2-1:0] md_fj_ydone_slot,   // its slot at [2 (2 n + l) +: 2]
   // Completion
   output wire [          2:0] md_fj_slot_done     // slot s's luma prediction is complete
 );
@@ -62,11 +63,12 @@ module fv_md_fjob #(
   reg  [      1:0] md_fj_gs_q;
   reg  [      1:0] md_fj_gk_q;
   reg  [      2:0] md_fj_pass_q;  // every job of slot s issued
+  reg              md_fj_lane_q;  // instance n of the next step's bregs
 
   // Views of the slot buses: PD by {slot, partition}, MV by {slot, partition, list}
-  wire [      1:0] md_fj_pt_a                                  [ 0:3];
-  wire [      1:0] md_fj_pd_a                                  [0:15];
-  wire [MV2_W-1:0] md_fj_mv_a                                  [0:31];
+  wire [      1:0] md_fj_pt_a                                           [ 0:3];
+  wire [      1:0] md_fj_pd_a                                           [0:15];
+  wire [MV2_W-1:0] md_fj_mv_a                                           [0:31];
   genvar ge;
   generate
     for (ge = 0; ge < 4; ge = ge + 1) begin : g_pt
@@ -91,7 +93,9 @@ module fv_md_fjob #(
   // A merged list of slot 0 has its only job at partition 0, as a 16x16 block
   wire [1:0] md_fj_need = md_fj_use & ~(md_fj_s0 && (md_fj_gk_q != 2'd0) ? md_fj_merge : 2'b00);
   wire [1:0] md_fj_mrg = md_fj_s0 ? md_fj_merge : 2'b00;
-  wire md_fj_go = md_fj_run_q && (!md_fj_sv || ((md_fj_need & ~md_fj_job_ready) == 2'b00));
+  wire [1:0] md_fj_lrdy = md_fj_lane_q ? md_fj_job_ready[3:2] : md_fj_job_ready[1:0];
+  wire md_fj_go = md_fj_run_q && (!md_fj_sv || ((md_fj_need & ~md_fj_lrdy) == 2'b00));
+  wire md_fj_iss = md_fj_go && md_fj_sv && (md_fj_need != 2'b00);
   wire md_fj_slot_end = !md_fj_sv || (md_fj_gk_q == md_fj_klast);
 
   always @(posedge clk or negedge rst_n) begin
@@ -100,13 +104,18 @@ module fv_md_fjob #(
       md_fj_gs_q   <= 2'd0;
       md_fj_gk_q   <= 2'd0;
       md_fj_pass_q <= 3'b000;
+      md_fj_lane_q <= 1'b0;
     end else begin
       if (md_fj_start) begin
         md_fj_run_q  <= 1'b1;
         md_fj_gs_q   <= 2'd0;
         md_fj_gk_q   <= 2'd0;
         md_fj_pass_q <= 3'b000;
+        md_fj_lane_q <= 1'b0;
       end else if (md_fj_go) begin
+        if (md_fj_iss) begin
+          md_fj_lane_q <= !md_fj_lane_q;
+        end
         if (md_fj_slot_end) begin
           md_fj_pass_q[md_fj_gs_q] <= 1'b1;
           md_fj_gk_q               <= 2'd0;
@@ -162,8 +171,10 @@ module fv_md_fjob #(
   // The two lists share the geometry unless one of them is merged (slot 0 only)
   reg [1:0] md_fj_lh16;  // per list: 16 rows
   reg [1:0] md_fj_lw16;
+  reg [1:0] md_fj_lval;  // per list: a job is issued
   always @* begin
-    md_fj_job_valid = md_fj_go && md_fj_sv ? md_fj_need : 2'b00;
+    md_fj_lval      = md_fj_go && md_fj_sv ? md_fj_need : 2'b00;
+    md_fj_job_valid = md_fj_lane_q ? {md_fj_lval, 2'b00} : {2'b00, md_fj_lval};
     md_fj_job_px4   = md_fj_px4;
     md_fj_job_py4   = md_fj_py4;
     for (kl = 0; kl < 2; kl = kl + 1) begin
@@ -187,19 +198,22 @@ module fv_md_fjob #(
   // Row counts per slot
   // ---------------------------------------------------------------------------------------
   genvar gs;
+  genvar gi;
   generate
     for (gs = 0; gs < 3; gs = gs + 1) begin : g_slot
       reg  [RW-1:0] exp_q;
       reg  [RW-1:0] done_q;
       wire [RW-1:0] add_exp;
       wire [RW-1:0] add_done;
-      wire          iss0 = md_fj_job_valid[0] && (md_fj_gs_q == gs[1:0]);
-      wire          iss1 = md_fj_job_valid[1] && (md_fj_gs_q == gs[1:0]);
-      wire          dn0 = md_fj_ydone_valid[0] && (md_fj_ydone_slot[1:0] == gs[1:0]);
-      wire          dn1 = md_fj_ydone_valid[1] && (md_fj_ydone_slot[3:2] == gs[1:0]);
+      wire          iss0 = md_fj_lval[0] && (md_fj_gs_q == gs[1:0]);
+      wire          iss1 = md_fj_lval[1] && (md_fj_gs_q == gs[1:0]);
+      wire [   3:0] dn;
+      for (gi = 0; gi < 4; gi = gi + 1) begin : g_dn
+        assign dn[gi] = md_fj_ydone_valid[gi] && (md_fj_ydone_slot[2*gi+:2] == gs[1:0]);
+      end
       assign add_exp = (iss0 ? (md_fj_lh16[0] ? 7'd16 : 7'd8) : 7'd0) +
           (iss1 ? (md_fj_lh16[1] ? 7'd16 : 7'd8) : 7'd0);
-      assign add_done = {6'd0, dn0} + {6'd0, dn1};
+      assign add_done = {6'd0, dn[0]} + {6'd0, dn[1]} + {6'd0, dn[2]} + {6'd0, dn[3]};
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           exp_q  <= {RW{1'b0}};

@@ -1,13 +1,15 @@
 // fv_md_pst: prediction store of mode decision's F sub-stage (doc/md.rst, Buffers, prediction
 //   store): the luma prediction of the three inter candidate slots (skip or direct, delivered
 //   type 0, delivered type 1) and the chroma prediction of slot 0, in flip-flops.
-// Function: each list's interpolator writes the rows of its jobs in order (a row counter per
-//   list gives the row inside the job); a row covers one or both 8-sample halves of an MB row.
-//   A bi-predicted job's row is stored as is when the other list has not written that half
-//   yet (a flag per slot, row and half remembers it) and as the average (p0 + p1 + 1) >> 1
-//   with the stored half otherwise, or with the other list's row when both arrive in the same
-//   cycle. Chroma rows (8 Cb and 8 Cr samples of one area) write the 4-sample halves of the
-//   quadrants their MV serves, averaged the same way. md_ps_clear empties every flag.
+// Function: each of the four interpolators (two per list) writes the rows of its jobs in
+//   order (a row counter per interpolator gives the row inside the job); a row covers one or
+//   both 8-sample halves of an MB row. The two interpolators of a list never write the same
+//   half in one cycle (their jobs are different partitions or slots). A bi-predicted job's row
+//   is stored as is when the other list has not written that half yet (a flag per slot, row
+//   and half remembers it) and as the average (p0 + p1 + 1) >> 1 with the stored half
+//   otherwise, or with the other list's row when both arrive in the same cycle. Chroma rows
+//   (8 Cb and 8 Cr samples of one area) write the 4-sample halves of the quadrants their MV
+//   serves, averaged the same way. md_ps_clear empties every flag.
 // Latency: a write is visible on the outputs in the next cycle.
 // Handshakes: valid pulses without back-pressure; md_ps_ydone_* reports each luma row written.
 // Reset: rst_n clears the flags and row counters; the sample registers load with enables.
@@ -17,10 +19,11 @@ module fv_md_pst (
   input  wire                rst_n,              // reset, active low, asynchronous
   // New MB
   input  wire                md_ps_clear,        // clear the average flags (one cycle)
-  // Luma rows of list l at bit l; sideband {slot[1:0], px2, py2, h16, w16, bi} per list
-  input  wire [         1:0] md_ps_y_valid,      // a row of list l
-  input  wire [   2*128-1:0] md_ps_y_data,       // samples x = 0..15 of the row, list l at [128 l]
-  input  wire [     2*7-1:0] md_ps_y_sb,         // sideband of list l at [7 l +: 7]
+  // Luma rows of interpolator i = 2 n + l (instance n of list l) at bit i; sideband {slot[1:0],
+  // px2, py2, h16, w16, bi} per interpolator
+  input  wire [         3:0] md_ps_y_valid,      // a row of interpolator i
+  input  wire [   4*128-1:0] md_ps_y_data,       // samples x = 0..15 of the row, at [128 i]
+  input  wire [     4*7-1:0] md_ps_y_sb,         // sideband of interpolator i at [7 i +: 7]
   // Chroma rows (slot 0)
   input  wire                md_ps_c_valid,      // a chroma row
   input  wire [         2:0] md_ps_c_row,        // chroma row 0..7
@@ -29,8 +32,8 @@ module fv_md_pst (
   input  wire [         3:0] md_ps_c_mask,       // quadrants served by the row's MV
   input  wire                md_ps_c_bi,         // slot 0 is bi-predicted
   // Row events
-  output reg  [         1:0] md_ps_ydone_valid,  // a luma row of list l was written
-  output reg  [     2*2-1:0] md_ps_ydone_slot,   // its slot
+  output reg  [         3:0] md_ps_ydone_valid,  // a luma row of interpolator i was written
+  output reg  [     4*2-1:0] md_ps_ydone_slot,   // its slot at [2 i +: 2]
   output reg                 md_ps_cdone_valid,  // a chroma row was written
   // Store contents
   output wire [3*16*128-1:0] md_ps_luma,         // slot s, row j at [128 (16 s + j) +: 128]
@@ -59,18 +62,19 @@ module fv_md_pst (
   endfunction
 
   // ---------------------------------------------------------------------------------------
-  // Row of each list inside its job: a counter per list
+  // Row of each interpolator inside its job: a counter per interpolator
   // ---------------------------------------------------------------------------------------
-  reg  [  3:0] md_ps_cnt_q [0:1];
-  wire [  3:0] md_ps_row   [0:1];  // MB row written by list l
-  wire [  1:0] md_ps_slot  [0:1];
-  wire [  1:0] md_ps_half_m[0:1];  // halves covered
-  wire [127:0] md_ps_hd    [0:1];  // halves aligned: half h at [64 h +: 64]
-  wire [  1:0] md_ps_bi;
+  reg  [  3:0] md_ps_cnt_q [0:3];
+  wire [  3:0] md_ps_row   [0:3];  // MB row written by interpolator i
+  wire [  1:0] md_ps_slot  [0:3];
+  wire [  1:0] md_ps_half_m[0:3];  // halves covered
+  wire [127:0] md_ps_hd    [0:3];  // halves aligned: half h at [64 h +: 64]
+  wire [  3:0] md_ps_bi;
 
   genvar gl;
+  genvar gi;
   generate
-    for (gl = 0; gl < 2; gl = gl + 1) begin : g_list
+    for (gl = 0; gl < 4; gl = gl + 1) begin : g_ip
       wire [6:0] sb = md_ps_y_sb[7*gl+:7];
       wire [3:0] last = sb[SB_H16] ? 4'd15 : 4'd7;
       assign md_ps_row[gl] = {sb[SB_PY2], 3'd0} + md_ps_cnt_q[gl];
@@ -90,7 +94,7 @@ module fv_md_pst (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      md_ps_ydone_valid <= 2'b00;
+      md_ps_ydone_valid <= 4'b0000;
       md_ps_cdone_valid <= 1'b0;
     end else begin
       md_ps_ydone_valid <= md_ps_y_valid;
@@ -99,7 +103,7 @@ module fv_md_pst (
   end
 
   always @(posedge clk) begin
-    md_ps_ydone_slot <= {md_ps_slot[1], md_ps_slot[0]};
+    md_ps_ydone_slot <= {md_ps_slot[3], md_ps_slot[2], md_ps_slot[1], md_ps_slot[0]};
   end
 
   // ---------------------------------------------------------------------------------------
@@ -111,17 +115,23 @@ module fv_md_pst (
       localparam integer US = gu / 32;
       localparam integer UJ = (gu / 2) % 16;
       localparam integer UH = gu % 2;
-      reg [63:0] q;
-      reg flag_q;
-      wire        w0 = md_ps_y_valid[0] && (md_ps_slot[0] == US[1:0]) &&
-          (md_ps_row[0] == UJ[3:0]) && md_ps_half_m[0][UH];
-      wire        w1 = md_ps_y_valid[1] && (md_ps_slot[1] == US[1:0]) &&
-          (md_ps_row[1] == UJ[3:0]) && md_ps_half_m[1][UH];
-      wire [63:0] d0 = md_ps_hd[0][64*UH+:64];
-      wire [63:0] d1 = md_ps_hd[1][64*UH+:64];
+      reg  [63:0] q;
+      reg         flag_q;
+      wire [ 3:0] wi;  // interpolator i writes this unit
+      for (gi = 0; gi < 4; gi = gi + 1) begin : g_wi
+        assign wi[gi] = md_ps_y_valid[gi] && (md_ps_slot[gi] == US[1:0]) &&
+            (md_ps_row[gi] == UJ[3:0]) && md_ps_half_m[gi][UH];
+      end
+      // Writer of list 0 (interpolator 0 or 2) and of list 1 (1 or 3): at most one each
+      wire        w0 = wi[0] || wi[2];
+      wire        w1 = wi[1] || wi[3];
+      wire [63:0] d0 = wi[2] ? md_ps_hd[2][64*UH+:64] : md_ps_hd[0][64*UH+:64];
+      wire [63:0] d1 = wi[3] ? md_ps_hd[3][64*UH+:64] : md_ps_hd[1][64*UH+:64];
+      wire        b0 = wi[2] ? md_ps_bi[2] : md_ps_bi[0];
+      wire        b1 = wi[3] ? md_ps_bi[3] : md_ps_bi[1];
       wire [63:0] dn = w0 ? d0 : d1;  // the single writer's half
-      wire bn = w0 ? md_ps_bi[0] : md_ps_bi[1];
-      reg [63:0] wd;
+      wire        bn = w0 ? b0 : b1;
+      reg  [63:0] wd;
       always @* begin
         if (w0 && w1) begin
           wd = avg8(d0, d1);
