@@ -186,11 +186,14 @@ module fv_md_tb;
   // release done) and returns per frame the steady-state cycles per MB between md headers and
   // the longest interval between consecutive headers in the same steady state
   task automatic run_phase(string name, fv_md_ut_frame frames[$], output real per_mb[$],
-                           output longint worst_mb[$]);
+                           output longint worst_mb[$], output int over_mb[$]);
     longint t0;
     int     h0 = tq.n_hdr;
+    // +mb_trace: every steady-state interval of the measurement phase with its MB
+    bit     trace = $test$plusargs("mb_trace") && (name == "measure");
     per_mb.delete();
     worst_mb.delete();
+    over_mb.delete();
     load_ftab(frames);
     foreach (frames[i]) begin
       $display("%s: %s", name, frames[i].describe());
@@ -212,15 +215,23 @@ module fv_md_tb;
       int     n = frames[i].mbs.size();
       real    r = 0.0;
       longint w = 0;
+      int     o = 0;
       if (n > STEADY_SKIP + 1)
         r = real'(frames[i].mbs[n-1].t_hdr - frames[i].mbs[STEADY_SKIP].t_hdr) /
             real'(n - 1 - STEADY_SKIP);
       for (int j = STEADY_SKIP + 1; j < n; j++) begin
         longint d = frames[i].mbs[j].t_hdr - frames[i].mbs[j-1].t_hdr;
         if (d > w) w = d;
+        if (d > MB_BUDGET) o++;
+        if (trace) begin
+          $display("%s: %s: kind %0d, types %0d %0d, %0d cycles after the previous header", name,
+                   frames[i].mbs[j].name(), frames[i].mbs[j].mbk(), frames[i].mbs[j].g[G_TYP],
+                   frames[i].mbs[j].g[G_TYP+1], d);
+        end
       end
       per_mb.push_back(r);
       worst_mb.push_back(w);
+      over_mb.push_back(o);
     end
     $display("%s: %0d MBs in %0d cycles; %s", name, tq.n_hdr - h0, cyc - t0, cfg.describe());
   endtask
@@ -230,6 +241,7 @@ module fv_md_tb;
     fv_md_ut_frame frames[$];
     real per_mb[$];
     longint worst_mb[$];
+    int over_mb[$];
     int tags[$];
     int fts[4] = '{FT_I, FT_P, FT_B, FT_P};
     int maxw = (CFG_MAX_WIDTH / 16 < 7) ? CFG_MAX_WIDTH / 16 : 7;
@@ -262,13 +274,14 @@ module fv_md_tb;
         frames.push_back(f);
       end
     end
-    run_phase($sformatf("random %0d", r), frames, per_mb, worst_mb);
+    run_phase($sformatf("random %0d", r), frames, per_mb, worst_mb, over_mb);
   endtask
 
   initial begin
     int            rounds;
     real           per_mb  [$];
     longint        worst_mb[$];
+    int            over_mb [$];
     fv_md_ut_frame frames  [$];
     real           worst;
     string         fig;
@@ -332,7 +345,7 @@ module fv_md_tb;
       f = new((i == 0) ? FT_I : ((i == 1) ? FT_P : FT_B), 8, 4, 28 + i, 2, 1, i % FV_TAG_N, 0);
       frames.push_back(f);
     end
-    run_phase("measure", frames, per_mb, worst_mb);
+    run_phase("measure", frames, per_mb, worst_mb, over_mb);
     worst = 0.0;
     fig   = "";
     foreach (per_mb[i]) begin
@@ -344,6 +357,21 @@ module fv_md_tb;
       automatic string wfig = "";
       foreach (worst_mb[i]) wfig = {wfig, $sformatf(" %s %0d", ft_name(frames[i].ft), worst_mb[i])};
       $display("longest header-to-header interval in steady state (cycles):%s", wfig);
+      wfig = "";
+      foreach (over_mb[i]) begin
+        wfig = {
+          wfig,
+          $sformatf(
+            " %s %0d of %0d",
+            ft_name(
+              frames[i].ft
+            ),
+            over_mb[i],
+            frames[i].mbs.size() - 1 - STEADY_SKIP
+          )
+        };
+      end
+      $display("header-to-header intervals above the %0d-cycle budget:%s", MB_BUDGET, wfig);
     end
     if (worst > real'(MB_BUDGET))
       fv_ut_report::error($sformatf("cycles per MB%s above the %0d-cycle budget", fig, MB_BUDGET));
