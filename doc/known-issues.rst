@@ -55,21 +55,26 @@ and a small frame is mostly pipeline fill and drain.
   read of doc/refc.rst, not the 2-cycle read that doc/algorithms-me.rst budgets; measured by
   ``fv_rfn_multicam`` and ``fv_rfn_sensor`` (P 125 with three windows, 90 with two, B 160, I 28).
 - md (mode decision; unit tests ``fv_md_multicam``, ``fv_md_multicam_b8bi``, ``fv_md_sensor``):
-  ``fv_md_multicam`` checks 912 MBs of I, P and B frames against the model's decisions and
-  measures 182.3 / 183.0 / 187.0 cycles per I / P / B MB (longest interval 202 / 211 / 215) with
-  every neighbour ready; ``fv_md_sensor`` 196.0 / 195.7 / 199.5 (longest 214 / 221 / 245).
-- md: sensor-node B MBs average 199.5 cycles (``fv_md_sensor``), 0.5 under the 200-cycle stage
-  budget: in rows-in-turn order each MB's context waits for the previous MB's coding-final
+  ``fv_md_multicam`` checks I, P and B frames against the model's decisions and measures 182.3
+  / 180.9 / 181.9 cycles per I / P / B MB (longest interval 202 / 207 / 207) with every
+  neighbour ready; ``fv_md_sensor`` 196.0 / 193.7 / 193.2 (longest 214 / 219 / 219).
+- md: sensor-node MBs average 193 to 196 cycles (``fv_md_sensor``), a few under the 200-cycle
+  stage budget: in rows-in-turn order each MB's context waits for the previous MB's coding-final
   write-back, so the time per MB is md's context-to-header latency (the Intra4x4 loop, about 184
   cycles) plus reconstruction's write-back latency, which the unit test models as 4 cycles; at
   the top level the sensor-node configuration exceeds 200 cycles per MB by about tq's latency.
-- md: F holds one MB with one interpolator per list (a second interpolator is not built); B MBs
-  whose F work outlasts the loop reach 245 cycles (``fv_md_sensor``). The earlier
-  random-back-pressure figures (P up to 243) were not re-measured; the unit tests measure with
-  every neighbour ready only.
+- md: with two interpolators per list, B MBs still exceed the 200-cycle stage budget in steady
+  state: 2 of 27 B header-to-header intervals at multi-camera (longest 207,
+  ``fv_md_multicam``) and 3 of 27 at sensor-node (longest 219, ``fv_md_sensor``). The
+  sensor-node ones (``+mb_trace``) are an Intra4x4 winner (219) and two inter MBs whose F work
+  still ends after the loop (201 with delivered types 8x16 and B_8x8, 203 with 16x16 and 16x8);
+  the multi-camera ones were not traced. The earlier random-back-pressure
+  figures (P up to 243) were not re-measured; the unit tests measure with every neighbour ready
+  only.
 - md: synthesized alone before its last four changes (``make synth SYNTH_TOP=fv_md
   SYNTH_F=rtl/md/md.f SYNTH_SDC=syn/fv_unit.sdc``: worst slack +327.1 ps, 714,392 cells); those
-  changes (overlapped block reads, context from the response, the running J_I4) are not
+  changes (overlapped block reads, context from the response, the running J_I4) and the second
+  interpolator per list (two more region-buffer pairs of 9 Kbit each) are not
   synthesized; region reuse in fv_md_breg is not built; the unit tests cannot check MBs that
   fall back to I_PCM (they refuse such frames); fv_md has no BRD_LAT parameter, which doc/md.rst
   (Ports of fv_md) lists.

@@ -195,7 +195,8 @@ The hardest units have testbenches of their own; expected values come from the r
    * - Reference cache: fill order and addresses (only the reference frame's tiles, 4 KB rule),
        padding on all four edges, leases (entry rule, 16 held, one segment held, release order),
        fill rule, B split and ring restart, subsampled store, block-read latency, abort draining
-       to idle, reset under traffic, cycles per tile column with ideal memory
+       to idle, reset under traffic, cycles per tile column with ideal memory, reads of a segment
+       issued after the next segment's first fill write (counted per frame kind)
      - belt tops clamped above and below the frame; frames narrower than the lease; I frames
        between P and B; B after B; reads at lease and belt edges; abort mid-frame with reads
        completed as zero data; sensor-node B reads partly outside the lease (elements outside the
@@ -265,7 +266,7 @@ The hardest units have testbenches of their own; expected values come from the r
      - all 9 Intra4x4 modes and availability combinations, all 16 luma and 64 chroma
        fractions, cost ties, skip pass and fail, B_8x8 direct or searched per quadrant,
        back-pressure on every port; every belt block read inside the MB's lease columns and belt
-       rows; the longest header-to-header interval
+       rows; the longest header-to-header interval and the intervals above the stage budget
      - ``fv_md_multicam``, ``fv_md_multicam_b8bi``, ``fv_md_sensor``
      - cmd
      - registered
