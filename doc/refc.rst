@@ -496,5 +496,7 @@ cover the 3-column lease with 4 elements (SPX one column left of the lease or at
 column); it checks every element inside L .. H against the reference, also those outside the
 MB's own lease, and every other element zero, and requires some of the latter. ``make synth
 SYNTH_TOP=fv_rfc SYNTH_F=rtl/refc/refc.f SYNTH_SDC=syn/fv_unit.sdc`` (multi-camera parameters,
-slow corner, 2 ns) gives a worst setup slack of +296.4 ps, in the bank store's access stage; the
+slow corner, 2 ns) gives a worst setup slack of +296.4 ps, in the bank store's access stage
+(the same figure before and after the fill writer streamed consecutive tiles without a select
+cycle); the
 live-column mask register of the subsampled port has +791.1 ps.
