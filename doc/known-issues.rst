@@ -51,8 +51,11 @@ are not per-frame figures there.
   loses the pipeline drain at each frame boundary of a single channel.
 - sched: the context record is held as per-channel registers, not a RAM; SLICE_IDX, SEQ_OK,
   STG_RD and STG_SEQ are not held (they belong to nal and vlc).
-- refc: sensor-node B fills need 198 cycles per column with memory streaming at full rate (6
-  tiles of 32 beats), no margin under the 200-cycle stage budget.
+- refc: sensor-node B fills need 192 cycles per column with every tile row in the frame and
+  memory streaming at full rate (``fv_rfc_sensor``; 176.7 on average over its B frame), 8 cycles
+  under the 200-cycle stage budget; the 180 aimed at is below the 192 beat cycles of the six
+  tiles on the 64-bit bus (6 x 32 beats), which no fill writer can go under with this belt
+  geometry.
 - refc: the data of an SLVERR or DECERR fill read is written into the belt as returned; sch
   aborts the frame.
 - fme: the fractional search takes P 88 / 89 and B 171 / 178 cycles per MB (multi-camera /
@@ -67,21 +70,26 @@ are not per-frame figures there.
   read of doc/refc.rst, not the 2-cycle read that doc/algorithms-me.rst budgets; measured by
   ``fv_rfn_multicam`` and ``fv_rfn_sensor`` (P 125 with three windows, 90 with two, B 160, I 28).
 - md (mode decision; unit tests ``fv_md_multicam``, ``fv_md_multicam_b8bi``, ``fv_md_sensor``):
-  ``fv_md_multicam`` checks 912 MBs of I, P and B frames against the model's decisions and
-  measures 182.3 / 183.0 / 187.0 cycles per I / P / B MB (longest interval 202 / 211 / 215) with
-  every neighbour ready; ``fv_md_sensor`` 196.0 / 195.7 / 199.5 (longest 214 / 221 / 245).
-- md: sensor-node B MBs average 199.5 cycles (``fv_md_sensor``), 0.5 under the 200-cycle stage
-  budget: in rows-in-turn order each MB's context waits for the previous MB's coding-final
+  ``fv_md_multicam`` checks I, P and B frames against the model's decisions and measures 182.3
+  / 180.9 / 181.9 cycles per I / P / B MB (longest interval 202 / 207 / 207) with every
+  neighbour ready; ``fv_md_sensor`` 196.0 / 193.7 / 193.2 (longest 214 / 219 / 219).
+- md: sensor-node MBs average 193 to 196 cycles (``fv_md_sensor``), a few under the 200-cycle
+  stage budget: in rows-in-turn order each MB's context waits for the previous MB's coding-final
   write-back, so the time per MB is md's context-to-header latency (the Intra4x4 loop, about 184
   cycles) plus reconstruction's write-back latency, which the unit test models as 4 cycles; at
   the top level the sensor-node configuration exceeds 200 cycles per MB by about tq's latency.
-- md: F holds one MB with one interpolator per list (a second interpolator is not built); B MBs
-  whose F work outlasts the loop reach 245 cycles (``fv_md_sensor``). The earlier
-  random-back-pressure figures (P up to 243) were not re-measured; the unit tests measure with
-  every neighbour ready only.
+- md: with two interpolators per list, B MBs still exceed the 200-cycle stage budget in steady
+  state: 2 of 27 B header-to-header intervals at multi-camera (longest 207,
+  ``fv_md_multicam``) and 3 of 27 at sensor-node (longest 219, ``fv_md_sensor``). The
+  sensor-node ones (``+mb_trace``) are an Intra4x4 winner (219) and two inter MBs whose F work
+  still ends after the loop (201 with delivered types 8x16 and B_8x8, 203 with 16x16 and 16x8);
+  the multi-camera ones were not traced. The earlier random-back-pressure
+  figures (P up to 243) were not re-measured; the unit tests measure with every neighbour ready
+  only.
 - md: synthesized alone before its last four changes (``make synth SYNTH_TOP=fv_md
   SYNTH_F=rtl/md/md.f SYNTH_SDC=syn/fv_unit.sdc``: worst slack +327.1 ps, 714,392 cells); those
-  changes (overlapped block reads, context from the response, the running J_I4) are not
+  changes (overlapped block reads, context from the response, the running J_I4) and the second
+  interpolator per list (two more region-buffer pairs of 9 Kbit each) are not
   synthesized; region reuse in fv_md_breg is not built; the unit tests cannot check MBs that
   fall back to I_PCM (they refuse such frames); fv_md has no BRD_LAT parameter, which doc/md.rst
   (Ports of fv_md) lists.
@@ -206,13 +214,18 @@ Weaknesses
 - Testbench code (dv/unit, dv/tests, dv/env) is not lint-clean under Verilator -Wall and slang
   -Weverything (unused class members, sign conversions, constructor arguments named like
   members); the lint target covers the RTL.
-- refc, ideal memory: multi-camera P 273 and B 341 cycles per tile column with every tile row in
-  the frame (budget 800); sensor-node P 100, B 199 (budget 200), measured by ``fv_rfc_multicam``
+- refc, ideal memory: multi-camera P 256 and B 320 cycles per tile column with every tile row in
+  the frame (budget 800); sensor-node P 96, B 192 (budget 200), measured by ``fv_rfc_multicam``
   and ``fv_rfc_sensor`` (``make test``).
-- refc at multi-camera: the next group's first fill read can come only after the previous group's
-  last release (3K + 1 >= NTC for P and B), so the group-switch race of the requirements is
-  reached only with its padding positions; the unit test sees reads of a segment during the next
-  one's fills at sensor-node only.
+- refc: the next segment's first fill read and write can come while the previous segment's
+  last MBs still read only where NTC >= 3K + 2 (doc/belt.rst, Group switch), which the sensor-node
+  B belt meets and the multi-camera P and B belts and the sensor-node P belt do not within the
+  belt stores of the requirements (they would need 35, 26 and 11 tile columns); a smaller K or a
+  column-0 buffer outside the ring would be needed and is not specified. So the group-switch race
+  of the requirements is reached at multi-camera only through its padding positions, and the
+  switch costs the fill of columns 0 .. K after the last release. Reads of the old segment
+  issued after the next segment's first fill write: P 0, B 0 (``fv_rfc_multicam``); P 0, B 225
+  (``fv_rfc_sensor``), B 1,046 (``fv_rfc_sensor_srd_partial``).
 - Verilator 5.052: nonblocking writes to one interface signal from a module process and from a
   class (virtual interface) lose the module's write, and several variable part-select writes to
   one vector in a time step keep only the last; testbenches drive each signal from one place.
