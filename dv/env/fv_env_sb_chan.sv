@@ -2,7 +2,9 @@
 // software read pointer), the whole expected byte stream with its slice ends, the bytes read
 // from the ring so far, and per frame in coding order the expected reconstruction, byte count,
 // slice count and stream position at the frame's end; the checked reconstructions (cropped)
-// for the ffmpeg comparison.
+// for the ffmpeg comparison. A channel with a frame expected to fail (BUS_ERROR, ABORTED, NEED_IDR)
+// is deferred: its published bytes are kept and compared at each frame's completion, when its
+// status says how many of them belong to the frame.
 class fv_env_sb_chan;
 
   int           ch;
@@ -23,6 +25,14 @@ class fv_env_sb_chan;
   int           exp_end           [$];
   int           exp_crop_w        [$];
   int           exp_crop_h        [$];
+  int           exp_code          [$];  // expected FSTAT code
+  int           exp_start         [$];  // position of the frame's first byte in exp_all
+  // Deferred comparison: the bytes of got_all accounted for by completed frames, and the bytes
+  // of the frames that completed OK (the decoder's input).
+  bit           deferred;
+  int           chk_pos;
+  byte unsigned ok_bytes          [$];
+  int           frames_failed;
   // Checked frames.
   fv_env_frame  rtl_rec           [$];
   int           idr_period;
@@ -42,6 +52,9 @@ class fv_env_sb_chan;
     frames_expected = 0;
     frames_checked  = 0;
     wraps           = 0;
+    deferred        = 1'b0;
+    chk_pos         = 0;
+    frames_failed   = 0;
   endfunction
 
 endclass
