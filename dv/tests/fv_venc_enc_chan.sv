@@ -7,7 +7,11 @@
 // checks the status area and the tiled reconstruction. Expected values come from the model and
 // the specification only. Memory plan: one 16 MB region per channel (descriptor ring, sources,
 // reconstructions, colocated data, staging, save area, bitstream ring at fixed offsets); frames
-// up to 128 MBs with a source footprint up to 128 KB.
+// up to 128 MBs with a source footprint up to 128 KB. A frame may be planned to fail (outcome of
+// add_frame: BUS_ERROR, ABORTED, or NEED_IDR without a model encode); FRAME_ERR and ABORT_DONE
+// are then accepted. With lockstep set the doorbell hands the frames to hardware one at a time,
+// each after the previous one has completed, so that a test can change the memory model's error
+// windows between frames (hooks before_submit, frame_done and published, empty here).
 class fv_venc_enc_chan #(
   int DATA_W     = 128,
   int ADDR_W     = 40,
@@ -59,6 +63,8 @@ class fv_venc_enc_chan #(
   int tgt_b;
   int gain;
   bit [3:0] qos;
+  int reg_rate;  // CH_REG_RATE (0: regulator off)
+  int reg_depth;  // CH_REG_DEPTH, written before CH_REG_RATE when not negative
   int desc_n;  // CH_DESC_SIZE
   int slot_cnt;  // CH_STG_SLOT_CNT
   int slot_size;  // CH_STG_SLOT_SIZE, bytes
@@ -81,6 +87,17 @@ class fv_venc_enc_chan #(
   longint unsigned t_end[$];
   longint unsigned ref_reg[$];  // CH_REF_BYTES read after each frame
   int errors_model;
+  // Planned outcomes and lock-step submission
+  int exp_code[$];  // FSTAT code each frame must end with
+  bit lockstep;
+  bit vary_idr_id;  // IDR_PIC_ID differs between IDR frames (consecutive IDRs in the stream)
+  int n_sub;  // frames handed to hardware by the doorbell
+  int n_first;  // without lockstep: frames of the first doorbell (0: all)
+  bit abort_wait;  // CH_ABORT written, ABORT_DONE not yet serviced
+  bit enable_next;  // CH_CTRL.EN to be set again before the next doorbell (after an abort)
+  int n_abort_done;
+  int n_frame_err;  // FRAME_ERR causes serviced
+  int n_err_done;  // frames completed with an expected error code other than ABORTED
   // What the model's decisions of the channel's frames contain (conditions of the tests)
   int n_qp_change;  // later slice rows whose mb_qp_delta is not 0
   int n_skip_merge;  // skip runs joined across two rows of a slice
@@ -114,6 +131,8 @@ class fv_venc_enc_chan #(
     tgt_b        = 0;
     gain         = 0;
     qos          = 4'($urandom);
+    reg_rate     = 0;
+    reg_depth    = -1;
     desc_n       = 8;
     slot_cnt     = 8;
     slot_size    = 0;
@@ -131,7 +150,27 @@ class fv_venc_enc_chan #(
     n_p_inter    = 0;
     n_p_skip     = 0;
     n_intra_p    = 0;
+    lockstep     = 1'b0;
+    vary_idr_id  = 1'b0;
+    n_sub        = 0;
+    n_first      = 0;
+    abort_wait   = 1'b0;
+    enable_next  = 1'b0;
+    n_abort_done = 0;
+    n_frame_err  = 0;
+    n_err_done   = 0;
   endfunction
+
+  // Hooks of lock-step tests: before frame k is handed to hardware; after frame k has completed
+  // (status word STAT0 of its descriptor at da); after each publication of CH_BS_WR_PTR.
+  virtual task automatic before_submit(int k);
+  endtask
+
+  virtual task automatic frame_done(int k, bit [31:0] stat0, addr_t da);
+  endtask
+
+  virtual task automatic published();
+  endtask
 
   function void count_clamp(string what);
     if (!n_clamp.exists(what)) n_clamp[what] = 0;
@@ -265,7 +304,7 @@ class fv_venc_enc_chan #(
   // success.
   function int add_frame(fv_env_pkg::fv_env_frame f, fv_env_pkg::fv_env_layout lay, int ftype,
                          bit idr, int slice_h, bit qp_ovr = 1'b0, int qp = 0, int dbf_idc = 0,
-                         int alpha = 0, int beta = 0);
+                         int alpha = 0, int beta = 0, int outcome = fv_regs_pkg::FV_FSTAT_OK);
     fv_env_pkg::fv_env_desc d;
     int                     i = descs.size();
     string                  why;
@@ -281,7 +320,7 @@ class fv_venc_enc_chan #(
       return -1;
     end
     prod.place(f, lay);
-    if (prod.load_model(ch, lay) != 0) begin
+    if (outcome != fv_regs_pkg::FV_FSTAT_NEED_IDR && prod.load_model(ch, lay) != 0) begin
       env.fail($sformatf("%s frame %0d: model source load", tag(), i));
       return -1;
     end
@@ -290,7 +329,7 @@ class fv_venc_enc_chan #(
     d.idr        = idr;
     d.sps_pps    = idr;
     d.poc        = 2 * i;
-    d.idr_pic_id = ch;
+    d.idr_pic_id = vary_idr_id ? (ch + 8 * i) % 65536 : ch;
     d.slice_h    = slice_h;
     d.qp_ovr     = qp_ovr;
     d.qp         = qp;
@@ -309,6 +348,15 @@ class fv_venc_enc_chan #(
       break;
     end
     if (is_rt) d.deadline = 32'hFFFF_FFFF;  // rewritten from TIMER.TICK before the doorbell
+    if (outcome == fv_regs_pkg::FV_FSTAT_NEED_IDR) begin
+      // Nothing coded: the model does not see the frame
+      sb.expect_none(ch, d, outcome);
+      descs.push_back(d);
+      frame_mbs.push_back(d.w_mb() * d.h_mb());
+      frame_type.push_back(ftype);
+      exp_code.push_back(outcome);
+      return 0;
+    end
     rc = d.model_encode(ch, 1'b1, ch_slice_h);
     if (rc != 0) begin
       env.fail($sformatf("%s frame %0d: model: %s", tag(), i, fvm_dpi_pkg::fvm_dpi_error()));
@@ -316,9 +364,10 @@ class fv_venc_enc_chan #(
       return -1;
     end
     eff_h = slice_h == fv_env_pkg::FV_DSC_SLICE_DEFAULT ? ch_slice_h : slice_h;
-    sb.expect_frame(ch, d);
-    cov.sample_frame(ch, ftype, eff_h);
+    sb.expect_frame(ch, d, outcome);
+    if (outcome == fv_regs_pkg::FV_FSTAT_OK) cov.sample_frame(ch, ftype, eff_h);
     frame_stats(d);
+    exp_code.push_back(outcome);
     descs.push_back(d);
     frame_mbs.push_back(d.w_mb() * d.h_mb());
     frame_type.push_back(ftype);
@@ -377,7 +426,8 @@ class fv_venc_enc_chan #(
     v = unsigned'(level_idc) | ((unsigned'(cqpo) & 32'h1F) << env.rm.lsb("CH_STREAM.CHROMA_QP_OFS"))
       | (unsigned'(ch_slice_h) << env.rm.lsb("CH_STREAM.SLICE_H"));
     env.wr_ok(ca("CH_STREAM"), v, "setup: stream parameters");
-    env.wr_ok(ca("CH_REG_RATE"), 32'd0, "setup: regulator off");
+    if (reg_depth >= 0) env.wr_ok(ca("CH_REG_DEPTH"), unsigned'(reg_depth), "setup: bucket depth");
+    env.wr_ok(ca("CH_REG_RATE"), unsigned'(reg_rate), "setup: regulator rate");
     env.wr_ok(ca("CH_RC_MODE"), unsigned'(rc_mode), "setup: rate control mode");
     v = unsigned'(qp_i) | (unsigned'(qp_p) << env.rm.lsb("CH_RC_QP.QP_P")) |
       (unsigned'(qp_b) << env.rm.lsb("CH_RC_QP.QP_B"));
@@ -413,7 +463,32 @@ class fv_venc_enc_chan #(
       desc_idx.push_back(k);
     end
     doorbell_cycle = env.vif.core_cycle;
+    if (lockstep) begin
+      next_submit();
+      return;
+    end
+    if (n_first > 0 && n_first < descs.size()) begin
+      n_sub = n_first;
+      env.wr_ok(ca("CH_DESC_HEAD"), unsigned'((desc_idx[n_first-1] + 1) % desc_n),
+                "doorbell, first frames");
+      return;
+    end
+    n_sub = descs.size();
     env.wr_ok(ca("CH_DESC_HEAD"), unsigned'(prod.desc_head[ch]), "doorbell");
+  endtask
+
+  // Lock-step: the next frame to hardware once every frame handed over has completed and no
+  // abort is being drained (after one, CH_CTRL.EN is set again first: doc/registers.rst, abort
+  // sequence, step 4).
+  task automatic next_submit();
+    if (!lockstep || abort_wait || n_sub >= descs.size() || n_done < n_sub) return;
+    before_submit(n_sub);
+    if (enable_next) begin
+      env.wr_ok(ca("CH_CTRL"), 32'h1, "CH_CTRL.EN after the abort");
+      enable_next = 1'b0;
+    end
+    env.wr_ok(ca("CH_DESC_HEAD"), unsigned'((desc_idx[n_sub] + 1) % desc_n), "doorbell, one frame");
+    n_sub++;
   endtask
 
   // Bitstream ring: the bytes up to CH_BS_WR_PTR to the scoreboard, then CH_BS_RD_PTR.
@@ -428,6 +503,7 @@ class fv_venc_enc_chan #(
     n_publish++;
     rd_ptr = wp;
     env.wr_ok(ca("CH_BS_RD_PTR"), unsigned'(wp), "bitstream ring consumed");
+    published();
   endtask
 
   static function bit [31:0] word_at(fv_axi_pkg::fv_axi_mem_store mem, addr_t a);
@@ -471,6 +547,10 @@ class fv_venc_enc_chan #(
       t_start.push_back(64'(word_at(env.mem.store, t0)));
       t_end.push_back(64'(word_at(env.mem.store, t1)));
       done_cycle.push_back(env.vif.core_cycle);
+      if (exp_code[n_done] != fv_regs_pkg::FV_FSTAT_OK &&
+          exp_code[n_done] != fv_regs_pkg::FV_FSTAT_ABORTED)
+        n_err_done++;
+      frame_done(n_done, stat0, da);
       env.note($sformatf(
                "%s: frame %0d (descriptor %0d) completed, STAT0 0x%08h, %0d bytes",
                tag(),
@@ -488,6 +568,7 @@ class fv_venc_enc_chan #(
       env.rd_ok(ca("CH_REF_BYTES"), v);
       ref_reg.push_back(64'(v));
     end
+    next_submit();
   endtask
 
   // One interrupt service of the channel's enabled causes (doc/registers.rst, interrupts).
@@ -501,19 +582,40 @@ class fv_venc_enc_chan #(
     act = st & en;
     if (act == 0) return;
     env.wr_ok(ca("CH_INT_STATUS"), act, "clear the causes read");
-    if ((act & env.rm.bit_of("CH_INT_STATUS.ABORT_DONE")) != 0)
-      env.fail({tag(), ": ABORT_DONE without an abort"});
+    if ((act & env.rm.bit_of("CH_INT_STATUS.ABORT_DONE")) != 0) begin
+      if (!abort_wait) env.fail({tag(), ": ABORT_DONE without an abort"});
+      n_abort_done++;
+    end
     if ((act & env.rm.bit_of("CH_INT_STATUS.RING_STALL")) != 0) n_stall++;
     ends = env.rm.bit_of("CH_INT_STATUS.FRAME_DONE") | env.rm.bit_of("CH_INT_STATUS.FRAME_ERR") |
-      env.rm.bit_of("CH_INT_STATUS.DESC_EMPTY");
+      env.rm.bit_of("CH_INT_STATUS.DESC_EMPTY") | env.rm.bit_of("CH_INT_STATUS.ABORT_DONE");
     // Bytes first: a frame's last slice is published before the frame completes
     if ((act & (ends | env.rm.bit_of("CH_INT_STATUS.SLICE_DONE"))) != 0) consume();
     if ((act & ends) != 0) complete();
     if ((act & env.rm.bit_of("CH_INT_STATUS.FRAME_ERR")) != 0) begin
       bit [31:0] s;
-      env.rd_ok(ca("CH_STATUS"), s);
-      env.fail($sformatf("%s: FRAME_ERR, CH_STATUS 0x%08h", tag(), s));
+      n_frame_err++;
+      if (n_frame_err > n_err_done) begin
+        env.rd_ok(ca("CH_STATUS"), s);
+        env.fail($sformatf(
+                 "%s: FRAME_ERR %0d with %0d frames completed with an expected error, %s 0x%08h",
+                 tag(),
+                 n_frame_err,
+                 n_err_done,
+                 "CH_STATUS",
+                 s
+                 ));
+      end
     end
+    if ((act & env.rm.bit_of("CH_INT_STATUS.ABORT_DONE")) != 0 && abort_wait) begin
+      abort_done();
+      abort_wait = 1'b0;
+      next_submit();
+    end
+  endtask
+
+  // ABORT_DONE of a CH_ABORT written by the test (hook).
+  virtual task automatic abort_done();
   endtask
 
   // After the last frame: the channel idle with every byte consumed and the last frame OK.

@@ -43,6 +43,7 @@ class fv_venc_enc_test #(
   bit done;
   bit waiting_irq;  // the interrupt service waits for irq (no APB access in progress)
   bit expired;  // the watchdog has expired and owns the APB agent
+  bit isr_hold;  // a test's background holds the interrupt service (while it resets the core)
 
   function new(virtual tb_fv_venc_top_if vif,
                virtual fv_axi_if #(
@@ -61,6 +62,7 @@ class fv_venc_enc_test #(
     n_irq_idle             = 0;
     last_irq_cycle         = 0;
     done                   = 1'b0;
+    isr_hold               = 1'b0;
     cycles_per_mb          = 3000;
     // The monitor's burst lists are not used: counts and windows only.
     env.mem.monitor.record = 1'b0;
@@ -308,7 +310,7 @@ class fv_venc_enc_test #(
     join_none
     while (frames_left() > 0) begin
       waiting_irq = 1'b1;
-      wait (env.vif.irq === 1'b1 || expired);
+      wait ((env.vif.irq === 1'b1 && !isr_hold) || expired);
       // After the watchdog has expired it reads the status registers: stay off the APB
       if (expired) wait (1'b0);
       waiting_irq = 1'b0;
