@@ -73,6 +73,7 @@ dv/tests/fv_venc_regs_test.sv
 dv/tests/fv_venc_top_desc_test.sv
 dv/tests/fv_venc_top_rst_test.sv
 dv/tests/fv_venc_enc_chan.sv
+dv/tests/fv_venc_enc_fault_chan.sv
 dv/tests/fv_venc_enc_test.sv
 dv/tests/fv_venc_enc_ipp_test.sv
 dv/tests/fv_venc_enc_src_test.sv
@@ -84,4 +85,9 @@ dv/tests/fv_venc_enc_wrap_test.sv
 dv/tests/fv_venc_enc_dbf_test.sv
 dv/tests/fv_venc_enc_qp_test.sv
 dv/tests/fv_venc_enc_perf_test.sv
+dv/tests/fv_venc_enc_bus_error_test.sv
+dv/tests/fv_venc_enc_abort_test.sv
+dv/tests/fv_venc_enc_rc_test.sv
+dv/tests/fv_venc_enc_regul_test.sv
+dv/tests/fv_venc_enc_soft_rst_test.sv
 dv/tests/tb_fv_venc_top.sv

@@ -10,7 +10,8 @@
 // fv_venc_regs_<config>, fv_venc_top_desc_<config> or fv_venc_top_rst_<config>. Built with
 // FV_TB_ENC (file lists dv/tests/fv_venc_enc_<config>.f, which add the reference model and the
 // environment package) it also runs the encoding tests: +fv_test=<ipp|src_nv12|src_i420|crop|
-// slice_row|slice_group|slice_frame|pan|axi_random|ring_wrap_ep|dbf_idc|qp|perf>. For perf, three
+// slice_row|slice_group|slice_frame|pan|axi_random|ring_wrap_ep|dbf_idc|qp|perf|bus_error|
+// abort|rc|regul|axi_limits|soft_rst>. For perf, three
 // probes report to the test (fv_venc_enc_perf_test): each MB's coarse-search entry (the
 // src_ime_mb handshake inside fv_venc_pipe), nal's slice-done records (nal_sch_sdn, ABT = 0) and
 // the APB-domain event records that set CH_INT_STATUS.SLICE_DONE (at the next PCLK edge, where
@@ -233,16 +234,21 @@ module tb_fv_venc_top;
 
   // Encoding tests (fv_venc_enc_*): found = 0 when which names none of them.
   task automatic run_enc_test(string which, string name, fv_venc_top_cfg cfg, output bit found);
-    fv_venc_enc_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)       enc_test;
-    fv_venc_enc_ipp_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)   ipp_test;
-    fv_venc_enc_src_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)   src_test;
-    fv_venc_enc_crop_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)  crop_test;
-    fv_venc_enc_slice_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) slice_test;
-    fv_venc_enc_pan_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)   pan_test;
-    fv_venc_enc_axi_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)   axi_test;
-    fv_venc_enc_wrap_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)  wrap_test;
-    fv_venc_enc_dbf_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)   dbf_test;
-    fv_venc_enc_qp_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)    qp_test;
+    fv_venc_enc_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)           enc_test;
+    fv_venc_enc_ipp_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)       ipp_test;
+    fv_venc_enc_src_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)       src_test;
+    fv_venc_enc_crop_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)      crop_test;
+    fv_venc_enc_slice_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)     slice_test;
+    fv_venc_enc_pan_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)       pan_test;
+    fv_venc_enc_axi_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)       axi_test;
+    fv_venc_enc_wrap_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)      wrap_test;
+    fv_venc_enc_dbf_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)       dbf_test;
+    fv_venc_enc_qp_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)        qp_test;
+    fv_venc_enc_bus_error_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) bus_error_test;
+    fv_venc_enc_abort_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)     abort_test;
+    fv_venc_enc_rc_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)        rc_test;
+    fv_venc_enc_regul_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)     regul_test;
+    fv_venc_enc_soft_rst_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)  soft_rst_test;
     found = 1'b1;
     case (which)
       "ipp": begin
@@ -292,6 +298,26 @@ module tb_fv_venc_top;
       "perf": begin
         perf_test = new(vif, axi, apb, cfg, name);
         enc_test  = perf_test;
+      end
+      "bus_error": begin
+        bus_error_test = new(vif, axi, apb, cfg, name);
+        enc_test       = bus_error_test;
+      end
+      "abort": begin
+        abort_test = new(vif, axi, apb, cfg, name);
+        enc_test   = abort_test;
+      end
+      "rc": begin
+        rc_test  = new(vif, axi, apb, cfg, name);
+        enc_test = rc_test;
+      end
+      "regul", "axi_limits": begin
+        regul_test = new(vif, axi, apb, cfg, name, which == "axi_limits");
+        enc_test   = regul_test;
+      end
+      "soft_rst": begin
+        soft_rst_test = new(vif, axi, apb, cfg, name);
+        enc_test      = soft_rst_test;
       end
       default: found = 1'b0;
     endcase
