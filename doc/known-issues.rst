@@ -13,9 +13,8 @@ register file, the command processor (sched), the memory port (mem), source fetc
 rate control (rc) in rtl/top/fv_venc.v, and the MB pipeline (refc, ime, rfn, fme, md, nbr, mc,
 tq, dbf, vlc, nal) in rtl/top/fv_venc_pipe.v. The top-level encoding tests (``fv_venc_enc_*``,
 doc/testplan.rst) code IDR and P frames of one or two channels end to end, bit-exact with the
-reference model and with ffmpeg's decode. B frames, preemption, the CBR and VBR regulators and
-several channels under load are not yet exercised at the top level (doc/testplan.rst, status
-planned).
+reference model and with ffmpeg's decode. B frames and preemption are not yet exercised at the
+top level (doc/testplan.rst, status planned).
 
 Figures of the encoding tests (small frames of at most 128 MBs, so the pipeline never reaches
 its steady state; these are not the requirements' 1280x720 figures, which ``make perf``
@@ -91,8 +90,8 @@ and a small frame is mostly pipeline fill and drain.
 - nbr: its unit testbench still builds aborted runs that end one MB after the abort in mid-row
   (dv/unit/nbr/fv_nbr_ut_frame.svh), where sch now ends them at the group's last MB.
 - Every test of doc/testplan.rst with status planned is not written yet: at the top level B
-  frames, preemption, several channels under load, the group-switch, ring-full preemption and
-  read-error races, the regulators and the CBR and VBR modes.
+  frames, preemption, the group-switch and ring-full preemption races, and the aborts of a
+  preempted and of an idle channel.
 - coverage: the top-level encoding tests miss the B-frame cover points
   (``bin:cg_mb.cp_kind.b_*``, ``bin:cg_part.x_part_stype.*_x_b``,
   ``bin:cg_slice.x_stype_height.b_x_*``; no top-level B-frame test yet) and the switch points
@@ -112,8 +111,18 @@ and a small frame is mostly pipeline fill and drain.
 - Clamped-center cover points left_x_frame and top_x_frame: not hit by fv_env_sb_cover; the
   model's search does not produce them on its content (reason in dv/tests/fv_env_cov.bins), and
   they are neither shown reachable nor excluded.
-- End-to-end scoreboard: frames that end with FSTAT BUS_ERROR, ABORTED or STAGING_OVERFLOW, and
-  the row staging slots, are not checked; it checks frames that complete with FSTAT OK.
+- End-to-end scoreboard: frames that end with FSTAT STAGING_OVERFLOW, and the row staging
+  slots, are not checked. Frames planned to end with BUS_ERROR, ABORTED or NEED_IDR are checked
+  (code, a published prefix of their slices, nothing published past RING_END); their
+  reconstructions are not compared, and the client and address of a bus error are the test's
+  to check (``fv_venc_enc_bus_error_multicam``).
+- Rate control: doc/rc.rst and doc/algorithms-coding.rst state no tolerance of the coded size
+  against the target bit rate for CBR or VBR (a gap in the specification);
+  ``fv_venc_enc_rc_multicam`` prints the coded bits per MB against the target and checks none.
+- ``fv_venc_enc_soft_rst_multicam``: CH_BS_WR_PTR returns to 0 with the core, so slices of a
+  frame cut by the soft reset that are published after the last ring read before the CTRL
+  write are not seen; the drain check allows 16 AXI cycles after the CTRL write completes for
+  the request's crossing (the specification gives no figure).
 - The cycle watchdog cannot catch a hang inside a call that consumes no simulated time (model
   calls over DPI-C, ffmpeg); the test runner's time-out catches it.
 
@@ -204,7 +213,7 @@ one-row slices, multi-camera):
   belt (rfc bank address out of range, fv_ram_sp_chk); md now reads only the partitions of each
   job's window (doc/md.rst), which made the small sensor-node encoding tests pass, but this run
   has not been repeated since. The requirements state no sensor-node figure, so it only prints.
-- ``make perf`` has no test of the real-time start latency or the regulators yet.
+- ``make perf`` has no test of the real-time start latency yet.
 
 Timing at the slow corner against the clocks of the requirements, data paths only (the recovery
 and removal checks of the unbuffered reset nets wait for the layout flow, syn/sta.tcl):

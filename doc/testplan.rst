@@ -26,7 +26,7 @@ The five races the requirements name are covered by: a predictor pointing outsid
 frame (``fv_venc_enc_pan_*``), a group switch while old-segment reads are in flight
 (``fv_venc_group_switch_multicam``), preemption with a full bitstream ring
 (``fv_venc_preempt_ring_full_multicam``), a reference-read error on one channel while another
-runs (``fv_venc_read_error_multicam``) and emulation prevention straddling the ring wrap
+runs (``fv_venc_enc_bus_error_multicam``) and emulation prevention straddling the ring wrap
 (``fv_venc_enc_ring_wrap_ep_multicam``). Each of these tests also checks that the race really
 happened in its run: the panning test that its plan holds centers clamped by the frame and by the
 belt, the ring test that some wrap falls inside a 00 00 03 sequence.
@@ -464,11 +464,16 @@ its output must equal the reconstruction read back from memory.
      - ``fv_venc_group_switch_multicam``
      - sv
      - planned
-   * - Reference-read error on one channel while another runs (race)
-     - SLVERR and DECERR on each read client; other channel's stream unchanged
-     - ``fv_venc_read_error_multicam``
-     - sv
-     - planned
+   * - Reference-read error on one channel while another runs (race), and bus errors on the
+       channel's other reads and its writes
+     - SLVERR and DECERR on the SRC, FILL, CFETCH and STGR reads and the COLW, RECW, STGW and BSW
+       writes of one frame each; FSTAT BUS_ERROR with client, response, direction and a failing
+       burst's address, the same in CH_ERR_*; only a prefix of slices published, nothing past
+       RING_END; NEED_IDR of the next P frame; recovery at the next IDR frame; the other
+       channel bit-exact throughout (COLR: B frames, not injected)
+     - ``fv_venc_enc_bus_error_multicam``
+     - cmd
+     - registered
    * - Reset under traffic
      - CTRL.SOFT_RST with a descriptor read, then a status write outstanding; the three resets
        with a write and an APB crossing read outstanding; restart; valid frames coded after the
@@ -483,10 +488,19 @@ its output must equal the reconstruction read back from memory.
      - sv
      - planned
    * - Rate control: fixed QP, CBR, VBR, row QP
-     - QP clamps; DQP_ROW limit; VBR deviation floor
-     - ``fv_venc_rc_multicam``
-     - sv
-     - planned
+     - ten frames per mode with a scene change, one-group slices; row QPs inside the clamp and
+       the DQP_ROW and slice limits, not constant under CBR and VBR, constant in fixed-QP mode;
+       coded bits per MB printed against the target (no tolerance specified, doc/known-issues.rst)
+     - ``fv_venc_enc_rc_multicam``
+     - cmd
+     - registered
+   * - Memory port at the top level: regulators, AxQOS, outstanding limits, reserved write slots
+     - four channels with unequal CH_REG_RATE, every 10,000-cycle window; CH_QOS on every burst;
+       32 reads and 16 writes outstanding reached and never exceeded; reconstruction and bitstream
+       writes while every read slot is taken (long read latency)
+     - ``fv_venc_enc_regul_multicam``, ``fv_venc_enc_axi_limits_multicam``
+     - cmd
+     - registered
    * - Frame errors: staging overflow, bad descriptor, NEED_IDR, late skip
      - each FSTAT code
      - ``fv_venc_frame_errors_multicam``
@@ -528,10 +542,14 @@ expected values come from sw/regs/fv_venc_regs.csv.
      - sv
      - planned
    * - Abort sequence and soft reset
-     - abort with frames in flight, preempted and idle; ABORT_DONE; NEED_IDR; soft reset drains AXI
-     - ``fv_venc_abort_multicam``
-     - sv
-     - planned
+     - abort of a P and an I frame at their first slice while another channel codes; ABORT_DONE,
+       CH_ABORT and CH_CTRL.EN 0, NEED_IDR, no FRAME_ERR, a prefix of slices published, at most
+       two groups' rows; restart with an IDR frame; soft reset with two channels' frames in flight:
+       write beats with WSTRB low, registers after it, restart (aborts of preempted and idle
+       channels: not yet)
+     - ``fv_venc_enc_abort_multicam``, ``fv_venc_enc_soft_rst_multicam``
+     - cmd
+     - registered
    * - Driver against a register model; header offsets against the description
      - every register and field of the description; ring wrap; ISR clears only read causes
      - ``fv_venc_drv_test``
@@ -591,10 +609,11 @@ target.
      - cmd
      - registered
    * - Regulators hold each channel within 5% of its byte budget over 10,000 cycles
-     - every window of 10,000 cycles, every channel
-     - ``perf_regulator``
-     - sv
-     - planned
+     - every window of 10,000 cycles, every channel (four channels, ten frames each); worst
+       deviation per channel printed
+     - ``fv_venc_enc_regul_perf_multicam``
+     - cmd
+     - registered
 
 Sign-off checks (later)
 =======================
