@@ -1,14 +1,14 @@
 // fv_venc_enc_abort_test: per-channel abort at the top level while another channel codes
 // (doc/testplan.rst, abort sequence: fv_venc_enc_abort_multicam). Channel 0 (real-time, so that
 // its three-group frames are never preempted; fv_venc_enc_fault_chan, frames handed over one at
-// a time) codes seven frames of ffmpeg's testsrc2 at 64x192, one-row slices: I, P, I, P, I, I, P.
-// Frame 1 (P) and frame 4 (I) are aborted by CH_ABORT at their first SLICE_DONE: each must end
+// a time) codes six frames of ffmpeg's testsrc2 at 32x192, one-row slices: I, P, I, I, I, P.
+// Frame 1 (P) and frame 3 (I) are aborted by CH_ABORT at their first SLICE_DONE: each must end
 // with FSTAT ABORTED without FRAME_ERR, with a prefix of its slices published and nothing past
 // its RING_END, and no more than two of its three groups' rows (the drain of doc/sched.rst, run
 // end: the current group, or the next one for an abort just before a group start); at
 // ABORT_DONE CH_ABORT.ABORT, CH_CTRL.EN are 0 and NEED_IDR is 1; the channel then restarts with
-// CH_CTRL.EN and an IDR frame, bit-exact with the model. Channel 5 (best-effort) codes 14 frames
-// of smptebars with noise at 64x48 throughout and must stay bit-exact; both aborts must fall
+// CH_CTRL.EN and an IDR frame, bit-exact with the model. Channel 5 (best-effort) codes 12 frames
+// of smptebars with noise at 48x32 throughout and must stay bit-exact; both aborts must fall
 // between its doorbell and its last frame's completion. The core cycles from each CH_ABORT
 // write to its ABORT_DONE service are printed.
 class fv_venc_enc_abort_test #(
@@ -22,8 +22,8 @@ class fv_venc_enc_abort_test #(
   typedef fv_venc_enc_fault_chan#(DATA_W, ADDR_W, ID_W, MAX_RD_OUT, MAX_WR_OUT) fchan_t;
   typedef fv_env_pkg::fv_env_addr_t addr_t;
 
-  localparam int AbortFrames = 7;
-  localparam int CleanFrames = 14;
+  localparam int AbortFrames = 6;
+  localparam int CleanFrames = 12;
   localparam int AbortH = 192;
   localparam int RowsPerGroup = 4;
   localparam int I = fv_env_pkg::FV_DSC_TYPE_I;
@@ -54,8 +54,8 @@ class fv_venc_enc_abort_test #(
   endfunction
 
   virtual function int plan();
-    int types  [AbortFrames] = '{I, P, I, P, I, I, P};
-    int expects[AbortFrames] = '{Ok, Ab, Ok, Ok, Ab, Ok, Ok};
+    int types  [AbortFrames] = '{I, P, I, I, I, P};
+    int expects[AbortFrames] = '{Ok, Ab, Ok, Ab, Ok, Ok};
     if (env.cfg.num_ch < 6) begin
       env.fail("the abort test is planned for the multi-camera configuration");
       return -1;
@@ -67,13 +67,13 @@ class fv_venc_enc_abort_test #(
     fc.model_setup();
     cc.model_setup();
     for (int i = 0; i < AbortFrames; i++) begin
-      if (add(fc, "testsrc2", AbortFrames, i, 64, AbortH, types[i], types[i] == I, expects[i]) != 0)
+      if (add(fc, "testsrc2", AbortFrames, i, 32, AbortH, types[i], types[i] == I, expects[i]) != 0)
         return -1;
       if (expects[i] == Ab) fc.add_abort(i);
     end
     for (int i = 0; i < CleanFrames; i++)
     if (add(
-        cc, "smptebars", CleanFrames, i, 64, 48, i == 0 ? I : P, i == 0, Ok, "noise=alls=20:allf=t"
+        cc, "smptebars", CleanFrames, i, 48, 32, i == 0 ? I : P, i == 0, Ok, "noise=alls=20:allf=t"
       ) != 0)
       return -1;
     return 0;

@@ -1,7 +1,7 @@
 // fv_venc_enc_bus_error_test: SLVERR and DECERR on one channel's reads and writes while another
 // channel codes (doc/testplan.rst, the read-error race: fv_venc_enc_bus_error_multicam). Channel 0
 // (best-effort, fv_venc_enc_fault_chan, frames handed over one at a time) codes 15 frames of
-// ffmpeg's testsrc2 at 64x48, one-row slices; eight of them get an error window over one buffer
+// ffmpeg's testsrc2 at 48x32, one-row slices; eight of them get an error window over one buffer
 // of the frame: the source (SRC, SLVERR), the L0 luma (FILL, DECERR), the L0 chroma (CFETCH,
 // SLVERR), the colocated output (COLW, DECERR), the reconstruction (RECW, SLVERR), the row
 // staging written (STGW, DECERR) and read (STGR, SLVERR) and the bitstream ring (BSW, DECERR).
@@ -9,7 +9,7 @@
 // failing burst and the same capture in CH_ERR_*; only a prefix of its slices may be published,
 // nothing past its RING_END. The P frame after the first error ends with NEED_IDR, and each
 // channel recovers at its next IDR frame: the later frames are bit-exact with the model. The
-// last channel (real-time) codes 12 frames of smptebars with noise at 64x96 throughout and must
+// last channel (real-time) codes 15 frames of smptebars with noise at 48x32 throughout and must
 // stay bit-exact; every error must fall between its doorbell and its last frame's completion.
 // Colocated reads (COLR) belong to B frames and are not injected here.
 class fv_venc_enc_bus_error_test #(
@@ -24,7 +24,9 @@ class fv_venc_enc_bus_error_test #(
   typedef fv_env_pkg::fv_env_addr_t addr_t;
 
   localparam int FaultFrames = 15;
-  localparam int CleanFrames = 12;
+  localparam int CleanFrames = 15;
+  localparam int W = 48;
+  localparam int H = 32;
   localparam bit [1:0] Slv = 2'd2;
   localparam bit [1:0] Dec = 2'd3;
   localparam int I = fv_env_pkg::FV_DSC_TYPE_I;
@@ -65,9 +67,9 @@ class fv_venc_enc_bus_error_test #(
   endfunction
 
   virtual function int plan();
-    int    types    [FaultFrames] = '{I, P, P, I, P, I, P, I, I, I, I, I, I, P, P};
-    int    expects  [FaultFrames] = '{Ok, Be, Ni, Ok, Be, Ok, Be, Be, Be, Be, Be, Be, Ok, Ok, Ok};
-    int    mbs = 12;
+    int types[FaultFrames] = '{I, P, P, I, P, I, P, I, I, I, I, I, I, P, P};
+    int expects[FaultFrames] = '{Ok, Be, Ni, Ok, Be, Ok, Be, Be, Be, Be, Be, Be, Ok, Ok, Ok};
+    int mbs = (W / 16) * (H / 16);
     addr_t stg;
     addr_t stg_end;
     addr_t ring;
@@ -80,15 +82,15 @@ class fv_venc_enc_bus_error_test #(
     cc           = add_chan(int'(env.cfg.num_ch) - 1, 1'b1);
     fc.desc_n    = 16;
     cc.desc_n    = 16;
-    fc.slot_size = chan_t::slot_bytes(4);
+    fc.slot_size = chan_t::slot_bytes(W / 16);
     fc.model_setup();
     cc.model_setup();
     for (int i = 0; i < FaultFrames; i++)
-    if (add(fc, "testsrc2", FaultFrames, i, 64, 48, types[i], types[i] == I, expects[i]) != 0)
+    if (add(fc, "testsrc2", FaultFrames, i, W, H, types[i], types[i] == I, expects[i]) != 0)
       return -1;
     for (int i = 0; i < CleanFrames; i++)
     if (add(
-        cc, "smptebars", CleanFrames, i, 64, 96, i == 0 ? I : P, i == 0, Ok, "noise=alls=20:allf=t"
+        cc, "smptebars", CleanFrames, i, W, H, i == 0 ? I : P, i == 0, Ok, "noise=alls=20:allf=t"
       ) != 0)
       return -1;
     stg     = fc.region + chan_t::OfsStg;

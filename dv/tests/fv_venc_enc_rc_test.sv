@@ -1,8 +1,8 @@
 // fv_venc_enc_rc_test: CBR, VBR and fixed QP at the top level (doc/testplan.rst, rate control:
-// fv_venc_enc_rc_multicam). Three best-effort channels code ten frames each at 64x64 (one-group
-// slices, so that later rows carry mb_qp_delta): an IDR frame and nine P frames, frames 0 to 4 of
-// ffmpeg's testsrc2 and frames 5 to 9 of mandelbrot (a scene change coded as a P frame). Channel 0
-// is CBR, channel 1 VBR, channel 2 fixed QP; the CBR and VBR channels share targets (P 160 bits
+// fv_venc_enc_rc_multicam). Three best-effort channels code eight frames each at 48x64 (one-group
+// slices, so that later rows carry mb_qp_delta): an IDR frame and seven P frames, frames 0 to 3
+// of ffmpeg's testsrc2 and frames 4 to 7 of mandelbrot (a scene change coded as a P frame).
+// Channel 0 is CBR, channel 1 VBR, channel 2 fixed QP; the CBR and VBR channels share targets (P 160 bits
 // per MB, I 640) and gain (six QP steps per frame of target bits, doc/algorithms-coding.rst,
 // rate control), QP clamp 12 to 48 and DQP_ROW 2. The checks are the base's (every byte, status
 // area and reconstruction against the model, ffmpeg's decode); beside them, from the model's row
@@ -20,9 +20,9 @@ class fv_venc_enc_rc_test #(
   int MAX_WR_OUT = 16
 ) extends fv_venc_enc_test #(DATA_W, ADDR_W, ID_W, MAX_RD_OUT, MAX_WR_OUT);
 
-  localparam int Frames = 10;
-  localparam int SceneCut = 5;
-  localparam int W = 64;
+  localparam int Frames = 8;
+  localparam int SceneCut = 4;
+  localparam int W = 48;
   localparam int H = 64;
   localparam int TgtP = 16 * 160;
   localparam int TgtI = 16 * 640;

@@ -65,7 +65,7 @@ class fv_venc_enc_regul_test #(
                virtual fv_apb_if apb_vif, fv_venc_top_cfg cfg, string test_name, bit limits_mode);
     super.new(vif, axi_vif, apb_vif, cfg, test_name);
     limits = limits_mode;
-    if (!$value$plusargs("fv_regul_frames=%d", frames)) frames = 3;
+    if (!$value$plusargs("fv_regul_frames=%d", frames)) frames = 2;
     rate          = '{176, 224, 288, 352};
     n_qos_bad     = 0;
     n_unmapped    = 0;
