@@ -113,7 +113,9 @@ class fv_venc_enc_bus_error_test #(
   endfunction
 
   virtual function void check_plan();
-    if (fc.n_p_inter == 0 || cc.n_p_inter == 0) env.fail("plan: P frames without inter MBs");
+    // The faulty channel's P frames may be all P_Skip (testsrc2 at 48x32): their reference
+    // reads (FILL, CFETCH) happen for skipped MBs too
+    if (cc.n_p_inter == 0) env.fail("plan: the clean channel's P frames hold no inter MB");
   endfunction
 
   virtual function void check_end();

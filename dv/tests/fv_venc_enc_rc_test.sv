@@ -2,16 +2,17 @@
 // fv_venc_enc_rc_multicam). Three best-effort channels code eight frames each at 48x64 (one-group
 // slices, so that later rows carry mb_qp_delta): an IDR frame and seven P frames, frames 0 to 3
 // of ffmpeg's testsrc2 and frames 4 to 7 of mandelbrot (a scene change coded as a P frame).
-// Channel 0 is CBR, channel 1 VBR, channel 2 fixed QP; the CBR and VBR channels share targets (P 160 bits
-// per MB, I 640) and gain (six QP steps per frame of target bits, doc/algorithms-coding.rst,
-// rate control), QP clamp 12 to 48 and DQP_ROW 2. The checks are the base's (every byte, status
-// area and reconstruction against the model, ffmpeg's decode); beside them, from the model's row
-// QPs and the rule of doc/algorithms-coding.rst computed here: the fixed-QP channel's rows all at
-// RC_QP_I or RC_QP_P, the CBR and VBR rows inside the clamp, within DQP_ROW of the previous row
-// of the frame and within 12 of the slice QP, and the rate-controlled channels' QPs not constant
-// (the controller acts). The coded bits per MB of each frame and of the P frames against the
-// target are printed: doc/rc.rst and doc/algorithms-coding.rst state no tolerance of the coded
-// size against the target for CBR or VBR, so none is checked (doc/known-issues.rst).
+// Channel 0 is CBR, channel 1 VBR, channel 2 fixed QP; the CBR and VBR channels share targets
+// (P 160 bits per MB, I 640) and gain (six QP steps per frame of target bits,
+// doc/algorithms-coding.rst, rate control), QP clamp 12 to 48 and DQP_ROW 2. The checks are the
+// base's (every byte, status area and reconstruction against the model, ffmpeg's decode);
+// beside them, from the model's row QPs and the rule of doc/algorithms-coding.rst computed here:
+// the fixed-QP channel's rows all at RC_QP_I or RC_QP_P, the CBR and VBR rows inside the clamp,
+// within DQP_ROW of the previous row of the frame and within 12 of the slice QP, and the
+// rate-controlled channels' QPs not constant (the controller acts). The coded bits per MB of
+// each frame and of the P frames against the target are printed: doc/rc.rst and
+// doc/algorithms-coding.rst state no tolerance of the coded size against the target for CBR or
+// VBR, so none is checked (doc/known-issues.rst).
 class fv_venc_enc_rc_test #(
   int DATA_W     = 128,
   int ADDR_W     = 40,
