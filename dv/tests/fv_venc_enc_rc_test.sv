@@ -57,6 +57,7 @@ class fv_venc_enc_rc_test #(
     gain = int'(real'(1 << 28) * 6.0 / real'((W / 16) * (H / 16) * (TgtP / 16)));
     for (int m = 0; m < 3; m++) begin
       chan_t c = add_chan(m, 1'b0);
+      c.desc_n     = 16;
       c.rc_mode    = m == 2 ? 0 : m + 1;
       c.qp_i       = 30;
       c.qp_p       = 32;
