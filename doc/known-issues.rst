@@ -232,7 +232,17 @@ one-row slices, multi-camera):
   belt (rfc bank address out of range, fv_ram_sp_chk); md now reads only the partitions of each
   job's window (doc/md.rst), which made the small sensor-node encoding tests pass, but this run
   has not been repeated since. The requirements state no sensor-node figure, so it only prints.
-- ``make perf`` has no test of the real-time start latency yet.
+- ``make perf`` has no test of the real-time start latency yet. Its regulator measurement
+  ``fv_venc_enc_regul_perf_multicam`` (ten frames per channel) has not been run.
+- Regulators (``fv_venc_enc_regul_multicam``, make test, two frames on each of four channels,
+  CH_REG_DEPTH 64): the fullest 10,000-core-cycle window of each channel held 103.80%, 102.77%,
+  102.40% and 102.40% of its budget (CH_REG_RATE 176, 224, 288, 352), within the requirements'
+  5%. The test reads the 5% as no window above 105% of the budget and the fullest window at
+  95% or more: the channels take turns in the pipeline, so a window in which a channel is not
+  being coded holds far less than its budget (down to 16 bytes), which no regulator can change.
+  AxQOS matched CH_QOS on every burst of that run.
+- ``fv_venc_enc_axi_limits_multicam`` (32 reads and 16 writes outstanding reached, RECW and BSW
+  writes while every read slot is taken) has not been run.
 
 Timing at the slow corner against the clocks of the requirements, data paths only (the recovery
 and removal checks of the unbuffered reset nets wait for the layout flow, syn/sta.tcl):
