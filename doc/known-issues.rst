@@ -130,6 +130,10 @@ and a small frame is mostly pipeline fill and drain.
 - Rate control: doc/rc.rst and doc/algorithms-coding.rst state no tolerance of the coded size
   against the target bit rate for CBR or VBR (a gap in the specification);
   ``fv_venc_enc_rc_multicam`` prints the coded bits per MB against the target and checks none.
+  In its run (seven P frames of 48x64, a scene change at frame 4, target 160 bits per MB) the
+  CBR channel's P frames averaged 230.0 bits per MB and the VBR channel's 85.4 (the fixed-QP
+  channel's 85.8): with K = 32 the row QPs follow the buffer about three frames late, which
+  eight frames of 12 MBs cannot settle.
 - ``fv_venc_enc_soft_rst_multicam``: CH_BS_WR_PTR returns to 0 with the core, so slices of a
   frame cut by the soft reset that are published after the last ring read before the CTRL
   write are not seen; the drain check allows 16 AXI cycles after the CTRL write completes for

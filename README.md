@@ -10,8 +10,11 @@ is listed in `doc/known-issues.rst`.
 Every unit of the first release is connected at the top level in both configurations, and the
 block encodes IDR and P frames end to end: the top-level encoding tests compare every byte of
 the bitstream ring, every status area and every reconstructed frame with the reference model,
-and ffmpeg's decode of each stream with the reconstruction. B frames, preemption and the
-CBR / VBR regulators are built in the units but not yet exercised at the top level.
+and ffmpeg's decode of each stream with the reconstruction. Top-level tests also cover CBR
+and VBR rate control, the per-channel regulators and AxQOS, SLVERR and DECERR on one channel's
+reads and writes while another codes, and per-channel abort; the soft-reset drain with all
+write strobes low is not built. B frames and preemption are built in the units but not yet
+exercised at the top level.
 
 ## Block diagram
 
