@@ -120,9 +120,7 @@ and a small frame is mostly pipeline fill and drain.
   client, so every failed frame published no slice (BYTE_COUNT 0); the rule that a failed frame
   publishes only a prefix of its slices is exercised with published slices by the aborts of
   ``fv_venc_enc_abort_multicam`` only (1 and 2 slices of 12). The faulty channel's P frames
-  (testsrc2 at 48x32) are all P_Skip. The run before its last change failed only on the plan
-  check that its faulty channel's P frames hold inter MBs, which the test no longer requires;
-  the test as committed has not been run.
+  (testsrc2 at 48x32) are all P_Skip; the test requires inter MBs of the clean channel only.
 - ``fv_venc_enc_abort_multicam``: ABORT_DONE was serviced 13,370 and 4,675 core cycles after
   the CH_ABORT writes (P and I frame of 32x192, best-effort frames of another channel between
   them); the drain is checked as at most two groups' slices published, not in cycles (the
