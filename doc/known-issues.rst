@@ -243,8 +243,14 @@ one-row slices, multi-camera):
   95% or more: the channels take turns in the pipeline, so a window in which a channel is not
   being coded holds far less than its budget (down to 16 bytes), which no regulator can change.
   AxQOS matched CH_QOS on every burst of that run.
-- ``fv_venc_enc_axi_limits_multicam`` (32 reads and 16 writes outstanding reached, RECW and BSW
-  writes while every read slot is taken) has not been run.
+- ``fv_venc_enc_axi_limits_multicam`` fails: with 300 to 400 AXI cycles of read latency and
+  four channels coding 64x48 frames, at most 20 reads were outstanding on AXI (limit 32, never
+  exceeded) and 16 writes (reached, never exceeded); since the read slots were never all taken,
+  the drain of reconstruction and bitstream writes under a read flood (write rate, longest wait
+  of a reserved write) was not measured. Not analysed: the reads of one frame's clients may be
+  bounded below 32 by their return buffers and order queues (doc/mem.rst, sizes; the run's
+  reads averaged under two beats), in which case the stimulus, not the port, must change (more
+  channels or clients reading at once). AxQOS matched CH_QOS on every burst of that run.
 
 Timing at the slow corner against the clocks of the requirements, data paths only (the recovery
 and removal checks of the unbuffered reset nets wait for the layout flow, syn/sta.tcl):
