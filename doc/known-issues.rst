@@ -90,8 +90,8 @@ and a small frame is mostly pipeline fill and drain.
 - nbr: its unit testbench still builds aborted runs that end one MB after the abort in mid-row
   (dv/unit/nbr/fv_nbr_ut_frame.svh), where sch now ends them at the group's last MB.
 - Every test of doc/testplan.rst with status planned is not written yet: at the top level B
-  frames, preemption, the group-switch and ring-full preemption races, and the aborts of a
-  preempted and of an idle channel.
+  frames, preemption, several channels under load, the group-switch and ring-full preemption
+  races, and the aborts of a preempted and of an idle channel.
 - coverage: the top-level encoding tests miss the B-frame cover points
   (``bin:cg_mb.cp_kind.b_*``, ``bin:cg_part.x_part_stype.*_x_b``,
   ``bin:cg_slice.x_stype_height.b_x_*``; no top-level B-frame test yet) and the switch points
