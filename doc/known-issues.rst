@@ -235,7 +235,10 @@ one-row slices, multi-camera):
   job's window (doc/md.rst), which made the small sensor-node encoding tests pass, but this run
   has not been repeated since. The requirements state no sensor-node figure, so it only prints.
 - ``make perf`` has no test of the real-time start latency yet. Its regulator measurement
-  ``fv_venc_enc_regul_perf_multicam`` (ten frames per channel) has not been run.
+  ``fv_venc_enc_regul_perf_multicam`` (ten frames on each of four channels) passed when run
+  with the -O0 build of the encoding tests (not through ``make perf``'s -O1 build; the figures
+  are core cycles and bytes, so they do not depend on it): fullest 10,000-core-cycle windows
+  104.49%, 102.95%, 102.68% and 102.28% of the budgets (CH_REG_RATE 176, 224, 288, 352).
 - Regulators (``fv_venc_enc_regul_multicam``, make test, two frames on each of four channels,
   CH_REG_DEPTH 64): the fullest 10,000-core-cycle window of each channel held 103.80%, 102.77%,
   102.40% and 102.40% of its budget (CH_REG_RATE 176, 224, 288, 352), within the requirements'
