@@ -13,9 +13,8 @@ register file, the command processor (sched), the memory port (mem), source fetc
 rate control (rc) in rtl/top/fv_venc.v, and the MB pipeline (refc, ime, rfn, fme, md, nbr, mc,
 tq, dbf, vlc, nal) in rtl/top/fv_venc_pipe.v. The top-level encoding tests (``fv_venc_enc_*``,
 doc/testplan.rst) code IDR, P and non-reference B frames of one or two channels end to end,
-bit-exact with the reference model and with ffmpeg's decode. Preemption, the CBR and VBR
-regulators and several channels under load are not yet exercised at the top level
-(doc/testplan.rst, status planned).
+bit-exact with the reference model and with ffmpeg's decode. Preemption and several channels
+under load are not yet exercised at the top level (doc/testplan.rst, status planned).
 
 Figures of the encoding tests (small frames of at most 128 MBs, so the pipeline never reaches
 its steady state; these are not the requirements' 1280x720 figures, which ``make perf``
@@ -138,8 +137,8 @@ are not per-frame figures there.
 - nbr: its unit testbench still builds aborted runs that end one MB after the abort in mid-row
   (dv/unit/nbr/fv_nbr_ut_frame.svh), where sch now ends them at the group's last MB.
 - Every test of doc/testplan.rst with status planned is not written yet: at the top level
-  preemption, several channels under load, the group-switch, ring-full preemption and read-error
-  races, the regulators and the CBR and VBR modes.
+  preemption, several channels under load, the group-switch and ring-full preemption races,
+  and the aborts of a preempted and of an idle channel.
 - coverage: the top-level encoding tests miss the switch points (``bin:cg_switch.cp_point.*``;
   nothing samples cg_switch: the top-level environment has no monitor of the scheduler's channel
   switches), accepted in dv/coverage/known_misses.
@@ -156,8 +155,31 @@ are not per-frame figures there.
 - Clamped-center cover points left_x_frame and top_x_frame: not hit by fv_env_sb_cover; the
   model's search does not produce them on its content (reason in dv/tests/fv_env_cov.bins), and
   they are neither shown reachable nor excluded.
-- End-to-end scoreboard: frames that end with FSTAT BUS_ERROR, ABORTED or STAGING_OVERFLOW, and
-  the row staging slots, are not checked; it checks frames that complete with FSTAT OK.
+- End-to-end scoreboard: frames that end with FSTAT STAGING_OVERFLOW, and the row staging
+  slots, are not checked. Frames planned to end with BUS_ERROR, ABORTED or NEED_IDR are checked
+  (code, a published prefix of their slices, nothing published past RING_END); their
+  reconstructions are not compared, and the client and address of a bus error are the test's
+  to check (``fv_venc_enc_bus_error_multicam``).
+- ``fv_venc_enc_bus_error_multicam``: each injected error hits its frame's first bursts of the
+  client, so every failed frame published no slice (BYTE_COUNT 0); the rule that a failed frame
+  publishes only a prefix of its slices is exercised with published slices by the aborts of
+  ``fv_venc_enc_abort_multicam`` only (1 and 2 slices of 12). The faulty channel's P frames
+  (testsrc2 at 48x32) are all P_Skip; the test requires inter MBs of the clean channel only.
+- ``fv_venc_enc_abort_multicam``: ABORT_DONE was serviced 13,370 and 4,675 core cycles after
+  the CH_ABORT writes (P and I frame of 32x192, best-effort frames of another channel between
+  them); the drain is checked as at most two groups' slices published, not in cycles (the
+  specification gives none).
+- Rate control: doc/rc.rst and doc/algorithms-coding.rst state no tolerance of the coded size
+  against the target bit rate for CBR or VBR (a gap in the specification);
+  ``fv_venc_enc_rc_multicam`` prints the coded bits per MB against the target and checks none.
+  In its run (seven P frames of 48x64, a scene change at frame 4, target 160 bits per MB) the
+  CBR channel's P frames averaged 230.0 bits per MB and the VBR channel's 85.4 (the fixed-QP
+  channel's 85.8): with K = 32 the row QPs follow the buffer about three frames late, which
+  eight frames of 12 MBs cannot settle.
+- ``fv_venc_enc_soft_rst_multicam``: CH_BS_WR_PTR returns to 0 with the core, so slices of a
+  frame cut by the soft reset that are published after the last ring read before the CTRL
+  write are not seen; the drain check allows 16 AXI cycles after the CTRL write completes for
+  the request's crossing (the specification gives no figure).
 - The cycle watchdog cannot catch a hang inside a call that consumes no simulated time (model
   calls over DPI-C, ffmpeg); the test runner's time-out catches it.
 
@@ -172,6 +194,7 @@ Weaknesses
   write burst in its data phase, so the WSTRB-zero completion is checked only by the memory-port
   unit test (phase drain) and the bound assertion a_drain_wstrb of fv_mem_chk, which no
   top-level test drives with such a burst.
+- SOFTRST_PLACEHOLDER
 - Reference model: its staging-slot image follows an earlier revision of doc/formats.rst in
   places; the scoreboard compares byte streams and reconstructions only, not staging slots.
 - Sensor-node: coding rows in turn makes every P and B MB wait for its left neighbor's mode
@@ -271,7 +294,26 @@ one-row slices, multi-camera):
   so it only prints) passes since md's region reads: 443.8 core cycles per MB (I 307.0, P 580.7),
   739.6 luma reference bytes per MB on the P frame, slice-done latency worst 5,174 cycles (IDR
   frame; P frame worst 1,933).
-- ``make perf`` has no test of the real-time start latency or the regulators yet.
+- ``make perf`` has no test of the real-time start latency yet. Its regulator measurement
+  ``fv_venc_enc_regul_perf_multicam`` (ten frames on each of four channels) passed when run
+  with the -O0 build of the encoding tests (not through ``make perf``'s -O1 build; the figures
+  are core cycles and bytes, so they do not depend on it): fullest 10,000-core-cycle windows
+  104.49%, 102.95%, 102.68% and 102.28% of the budgets (CH_REG_RATE 176, 224, 288, 352).
+- Regulators (``fv_venc_enc_regul_multicam``, make test, two frames on each of four channels,
+  CH_REG_DEPTH 64): the fullest 10,000-core-cycle window of each channel held 103.80%, 102.77%,
+  102.40% and 102.40% of its budget (CH_REG_RATE 176, 224, 288, 352), within the requirements'
+  5%. The test reads the 5% as no window above 105% of the budget and the fullest window at
+  95% or more: the channels take turns in the pipeline, so a window in which a channel is not
+  being coded holds far less than its budget (down to 16 bytes), which no regulator can change.
+  AxQOS matched CH_QOS on every burst of that run.
+- ``fv_venc_enc_axi_limits_multicam`` fails: with 300 to 400 AXI cycles of read latency and
+  four channels coding 64x48 frames, at most 20 reads were outstanding on AXI (limit 32, never
+  exceeded) and 16 writes (reached, never exceeded); since the read slots were never all taken,
+  the drain of reconstruction and bitstream writes under a read flood (write rate, longest wait
+  of a reserved write) was not measured. Not analysed: the reads of one frame's clients may be
+  bounded below 32 by their return buffers and order queues (doc/mem.rst, sizes; the run's
+  reads averaged under two beats), in which case the stimulus, not the port, must change (more
+  channels or clients reading at once). AxQOS matched CH_QOS on every burst of that run.
 
 Timing at the slow corner against the clocks of the requirements, data paths only (the recovery
 and removal checks of the unbuffered reset nets wait for the layout flow, syn/sta.tcl):

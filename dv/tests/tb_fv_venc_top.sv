@@ -11,7 +11,7 @@
 // FV_TB_ENC (file lists dv/tests/fv_venc_enc_<config>.f, which add the reference model and the
 // environment package) it also runs the encoding tests: +fv_test=<ipp|src_nv12|src_i420|crop|
 // slice_row|slice_group|slice_frame|pan|axi_random|ring_wrap_ep|ring_full|dbf_idc|qp|ipb|
-// ipb_mix|i16|perf>.
+// ipb_mix|i16|perf|bus_error|abort|rc|regul|axi_limits|soft_rst>.
 // For perf, three probes report to the test (fv_venc_enc_perf_test): each MB's coarse-search
 // entry (the src_ime_mb handshake inside fv_venc_pipe), nal's slice-done records (nal_sch_sdn,
 // ABT = 0) and the APB-domain event records that set CH_INT_STATUS.SLICE_DONE (at the next PCLK
@@ -267,6 +267,11 @@ module tb_fv_venc_top;
     fv_venc_enc_qp_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)        qp_test;
     fv_venc_enc_ipb_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)       ipb_test;
     fv_venc_enc_i16_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)       i16_test;
+    fv_venc_enc_bus_error_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) bus_error_test;
+    fv_venc_enc_abort_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)     abort_test;
+    fv_venc_enc_rc_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)        rc_test;
+    fv_venc_enc_regul_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)     regul_test;
+    fv_venc_enc_soft_rst_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)  soft_rst_test;
     found = 1'b1;
     case (which)
       "ipp": begin
@@ -328,6 +333,26 @@ module tb_fv_venc_top;
       "perf": begin
         perf_test = new(vif, axi, apb, cfg, name);
         enc_test  = perf_test;
+      end
+      "bus_error": begin
+        bus_error_test = new(vif, axi, apb, cfg, name);
+        enc_test       = bus_error_test;
+      end
+      "abort": begin
+        abort_test = new(vif, axi, apb, cfg, name);
+        enc_test   = abort_test;
+      end
+      "rc": begin
+        rc_test  = new(vif, axi, apb, cfg, name);
+        enc_test = rc_test;
+      end
+      "regul", "axi_limits": begin
+        regul_test = new(vif, axi, apb, cfg, name, which == "axi_limits");
+        enc_test   = regul_test;
+      end
+      "soft_rst": begin
+        soft_rst_test = new(vif, axi, apb, cfg, name);
+        enc_test      = soft_rst_test;
       end
       default: found = 1'b0;
     endcase
