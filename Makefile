@@ -2,8 +2,8 @@
 #   lint   Verilator -Wall and slang on each configuration, Verible format check
 #   test   unit and top-level tests of dv/tests.list (dv/run_tests.py)
 #   elab   Yosys elaboration check of each configuration (syn/elab.tcl)
-#   synth  ORFS synthesis of the multi-camera configuration on ASAP7, then OpenSTA at the slow
-#          corner (needs FLOW_HOME)
+#   synth  ASAP7 synthesis of each configuration bottom-up (ORFS, one run per unit), then OpenSTA
+#          of the assembled top level at the slow corner (needs FLOW_HOME)
 #   perf   performance tests of dv/tests_perf.list
 #   coverage  line and branch coverage of rtl/ and the required cover points, from the coverage
 #          data that make test left in the tests' folders (dv/coverage/fv_cov_report.py)
@@ -98,20 +98,36 @@ elab:
 	    || { grep -E 'ERROR|Warning|error:' $(BUILD)/elab/fv_venc_$$cfg.log; exit 1; }; \
 	done
 
-# ORFS synthesis (work folder build/synth/orfs), then a timing report of the synthesized netlist
-# at the slow corner. The report must exist and state the worst slack, else the target fails.
-# SYNTH_TOP, SYNTH_F and SYNTH_SDC select what is synthesized: by default the multi-camera
-# configuration; a unit can be timed on its own, e.g.
+# Synthesis (doc/integration.rst, synthesis): each configuration of SYNTH_CONFIGS bottom-up
+# (syn/fv_synth.py): each unit's top in its own ORFS run with the parameters of its instance,
+# SYNTH_JOBS runs at once, then the top level with the units as black boxes, then OpenSTA of the
+# top level assembled from the unit netlists at the slow corner with syn/fv_venc.sdc, so the
+# paths between the units are timed. Output under build/synth/<configuration>/: summary.txt
+# (cells, flip-flops and macro bits per unit, worst setup slack per clock, worst paths between
+# units, crossings outside the crossing cells) and sta/timing_wc.rpt. Fails on a failed run and
+# on a missing or unparsed report.
+# With SYNTH_TOP (and SYNTH_F, SYNTH_SDC) one module is synthesized and timed on its own with
+# its default parameters, e.g.
 #   make synth SYNTH_TOP=fv_tq_mb SYNTH_F=rtl/tq/tq.f SYNTH_SDC=syn/fv_unit.sdc
-SYNTH_TOP   ?= fv_venc_multicam
-SYNTH_F     ?= rtl/fv_venc_multicam.f
-SYNTH_SDC   ?= syn/fv_venc.sdc
-SYNTH_DIR   := $(CURDIR)/$(BUILD)/synth/$(SYNTH_TOP)
-ORFS        = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
-              DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR)/orfs \
-              FV_ROOT=$(CURDIR) FV_SYNTH_TOP=$(SYNTH_TOP) FV_SYNTH_F=$(SYNTH_F) \
-              FV_SYNTH_SDC=$(CURDIR)/$(SYNTH_SDC)
+SYNTH_CONFIGS ?= $(CONFIGS)
+SYNTH_JOBS    ?= 2
+SYNTH_F       ?= rtl/fv_venc_multicam.f
+SYNTH_SDC     ?= syn/fv_venc.sdc
+SYNTH_DIR      = $(CURDIR)/$(BUILD)/synth/$(SYNTH_TOP)
+ORFS           = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+                 DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR)/orfs \
+                 FV_ROOT=$(CURDIR) FV_SYNTH_TOP=$(SYNTH_TOP) FV_SYNTH_F=$(SYNTH_F) \
+                 FV_SYNTH_SDC=$(CURDIR)/$(SYNTH_SDC)
 
+ifeq ($(origin SYNTH_TOP),undefined)
+synth:
+	test -n "$${FLOW_HOME:-}" || { echo "FLOW_HOME is not set"; exit 1; }
+	for cfg in $(SYNTH_CONFIGS); do \
+	  echo "bottom-up synthesis and timing: fv_venc_$$cfg ($(BUILD)/synth/$$cfg)"; \
+	  $(PYTHON) syn/fv_synth.py --config $$cfg --out $(BUILD)/synth/$$cfg \
+	    --jobs $(SYNTH_JOBS) --flow-home "$$FLOW_HOME"; \
+	done
+else
 synth:
 	test -n "$${FLOW_HOME:-}" || { echo "FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(SYNTH_DIR)
@@ -125,6 +141,7 @@ synth:
 	test -s $(SYNTH_DIR)/timing_wc.rpt
 	@echo "Timing of the synthesized netlist, slow corner (ps): $(SYNTH_DIR)/timing_wc.rpt"
 	grep -E "^worst slack" $(SYNTH_DIR)/timing_wc.rpt
+endif
 
 # Mutants (doc/mutants.rst): the 30 deliberate one-line faults of dv/mutants/mutants.tsv, each
 # planted in a copy under build/mutants/<n>/ and run against its killing test; fails when a

@@ -3,13 +3,18 @@
 FV_ROOT ?= $(abspath $(dir $(DESIGN_CONFIG))..)
 
 export PLATFORM        = asap7
-# What is synthesized (make synth sets these): the multi-camera configuration by default, or
-# one unit with its file list and syn/fv_unit.sdc.
-FV_SYNTH_TOP ?= fv_venc_multicam
-FV_SYNTH_F   ?= rtl/fv_venc_multicam.f
-FV_SYNTH_SDC ?= $(FV_ROOT)/syn/fv_venc.sdc
+# What is synthesized (syn/fv_synth.py and make synth-unit set these): a unit's top with the
+# parameters of its instance (FV_SYNTH_PARAMS: name value pairs, ORFS VERILOG_TOP_PARAMS), or a
+# configuration's top level with the units as black boxes (FV_SYNTH_BLACKBOXES: module names).
+FV_SYNTH_TOP        ?= fv_venc_multicam
+FV_SYNTH_F          ?= rtl/fv_venc_multicam.f
+FV_SYNTH_SDC        ?= $(FV_ROOT)/syn/fv_venc.sdc
+FV_SYNTH_PARAMS     ?=
+FV_SYNTH_BLACKBOXES ?=
 export DESIGN_NAME     = $(FV_SYNTH_TOP)
 export DESIGN_NICKNAME = $(FV_SYNTH_TOP)
+export VERILOG_TOP_PARAMS = $(FV_SYNTH_PARAMS)
+export SYNTH_BLACKBOXES   = $(FV_SYNTH_BLACKBOXES)
 
 # Sources: the .v and .sv lines of the file list, each once (the +incdir line is below).
 export VERILOG_FILES        = $(addprefix $(FV_ROOT)/,$(sort $(filter %.v %.sv,\

@@ -7,10 +7,69 @@ create_clock -name axi_aclk -period 2500 [get_ports axi_aclk]
 create_clock -name PCLK -period 10000 [get_ports PCLK]
 
 # The three clocks are unrelated. Every signal between their domains passes through the common
-# crossing cells (asynchronous FIFOs with Gray pointers, request/acknowledge handshake, two-flop
-# synchronizers), whose timing does not depend on the phase between the clocks, so no path
-# between the domains is timed.
-set_clock_groups -asynchronous -group {core_clk} -group {axi_aclk} -group {PCLK}
+# crossing cells: fv_fifo_async (Gray pointers, core and AXI domains, in fv_mem_xing) and
+# fv_sync_handshake (two-phase request/acknowledge with a held payload, APB and core domains, in
+# fv_sch_regs); the resets through fv_rst_sync. The paths these cells launch into the other
+# domain get a maximum delay below; the phase between the clocks is unknown, so they are timed
+# without the clock latencies and edges (-datapath_only). The bound is one period of the faster
+# clock of the pair, which every rule below needs at most:
+#   - Gray pointer to the first synchronizer stage (wr_gray_q, rd_gray_q): one bit changes per
+#     update of the pointer. While the bits' delays differ by less than a period of either
+#     clock, the first stage samples the old or the new pointer, never a mix of the two.
+#   - FIFO data array to the read domain (fifo_mem_q through the read port): an entry is written
+#     on the same write edge that advances the Gray pointer, and the read side sees the pointer
+#     only after SYNC_STAGES (two) of its own edges; a data delay below one read period keeps
+#     the entry stable before it is read.
+#   - Handshake request and acknowledge toggles to the first synchronizer stage (src_req_q,
+#     dst_ack_q): single bits; the bound keeps the crossing latency that doc/sched_regs.rst
+#     states (one destination period of flight, then the synchronizer).
+#   - Handshake payload (src_data_q to dst_data_q): the payload is held from before the request
+#     toggle until the acknowledge; the destination captures it SYNC_STAGES edges after the
+#     toggle, so it must arrive within (SYNC_STAGES - 1) destination periods (fv_sync_handshake).
+# A path between the domains that none of these covers is timed as a synchronous path against
+# the nearest edges of the two clocks; syn/sta_top.tcl lists every such path (a crossing outside
+# the crossing cells, which the design does not expect).
+set fv_xing_constraints 0
+proc fv_xing_max_delay {delay from_list to_list} {
+  global fv_xing_constraints
+  if {[llength $from_list] > 0 && [llength $to_list] > 0} {
+    set_max_delay -datapath_only $delay -from $from_list -to $to_list
+    incr fv_xing_constraints
+  }
+}
+proc fv_xing_cells {pattern} {
+  return [get_cells -hierarchical -quiet $pattern]
+}
+proc fv_xing_outputs {pattern} {
+  set cells [fv_xing_cells $pattern]
+  if {[llength $cells] == 0} {
+    return {}
+  }
+  return [get_pins -of_objects $cells -filter "direction == output"]
+}
+# Bounds: one period of the faster clock of the domains each cell connects (ps). The
+# asynchronous FIFOs connect the core (2 ns) and AXI (2.5 ns) domains, the handshakes the APB
+# (10 ns) and core domains.
+set fifo_bound 2000
+set handshake_bound 2000
+# Gray pointers to their synchronizer's stages (a pointer register reaches only the first stage
+# of its own synchronizer).
+fv_xing_max_delay $fifo_bound [fv_xing_cells *wr_gray_q*] [fv_xing_cells *u_sync_wr_ptr*]
+fv_xing_max_delay $fifo_bound [fv_xing_cells *rd_gray_q*] [fv_xing_cells *u_sync_rd_ptr*]
+# FIFO data array through the read port to the read domain's registers: launched by the write
+# clock, captured by the read clock (the array's own hold path stays a single-clock path).
+set fifo_mem_q [fv_xing_outputs *fifo_mem_q*]
+if {[llength $fifo_mem_q] > 0} {
+  foreach {wr_clk rd_clk} {core_clk axi_aclk axi_aclk core_clk} {
+    set_max_delay -datapath_only $fifo_bound -from [get_clocks $wr_clk] -through $fifo_mem_q \
+      -to [get_clocks $rd_clk]
+    incr fv_xing_constraints
+  }
+}
+# Handshake toggles to their synchronizer's stages, and the held payload
+fv_xing_max_delay $handshake_bound [fv_xing_cells *src_req_q*] [fv_xing_cells *u_sync_req*]
+fv_xing_max_delay $handshake_bound [fv_xing_cells *dst_ack_q*] [fv_xing_cells *u_sync_ack*]
+fv_xing_max_delay $handshake_bound [fv_xing_cells *src_data_q*] [fv_xing_cells *dst_data_q*]
 
 # Port delays: a quarter of the period outside the block on each side, relative to the clock of
 # the port's domain. Resets and test_en are timed as inputs of their domain as well.

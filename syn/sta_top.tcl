@@ -1,0 +1,86 @@
+# OpenSTA timing of a configuration assembled from its unit netlists (syn/fv_synth.py): the
+# top-level netlist instantiates each unit's synthesized netlist, so the paths between units are
+# timed with syn/fv_venc.sdc at the slow corner, as one design.
+# Environment: FV_LIBS (liberty files of the slow corner), FV_NETLISTS (unit netlists and the
+# top-level netlist), FV_TOP, FV_SDC, FV_REPORT (full report), FV_SUMMARY (lines for the script),
+# FV_UNIT_INSTS (unit instance names in the top level).
+# Before placement the clock and reset networks are ideal and unbuffered: data paths only; the
+# recovery and removal checks of the asynchronous resets are left to the layout flow.
+foreach lib $::env(FV_LIBS) {
+  read_liberty $lib
+}
+foreach netlist $::env(FV_NETLISTS) {
+  read_verilog $netlist
+}
+link_design $::env(FV_TOP)
+read_sdc $::env(FV_SDC)
+set sta_recovery_removal_checks_enabled 0
+
+set report $::env(FV_REPORT)
+puts "Writing $report"
+report_checks -path_delay max -group_path_count 10 -fields {slew cap input_pins} \
+  -digits 1 > $report
+report_checks -path_delay min -group_path_count 2 -digits 1 >> $report
+# Ports or register pins without a constraint are listed here (none expected).
+check_setup -verbose -unconstrained_endpoints -no_input_delay -no_clock >> $report
+report_tns -digits 1 >> $report
+report_worst_slack -max -digits 1 >> $report
+
+# Summary lines, one record a line (parsed by syn/fv_synth.py):
+#   FV_WORST <clock> <slack> <start pin> <end pin>      worst setup path captured by the clock
+#   FV_PATH <slack> <clock> <start pin> <end pin>       worst paths, and each unit's worst path
+#                                                        leaving and entering it
+#   FV_XING <slack> <from clock> <to clock> <start> <end>  a crossing path that does not start at
+#                                                        a register of the crossing cells
+#   FV_END
+set summary [open $::env(FV_SUMMARY) w]
+proc fv_pin {pin} {
+  return [string map {" " "_"} [get_full_name $pin]]
+}
+proc fv_path_line {summary tag path} {
+  set clk [get_property $path endpoint_clock]
+  set clk_name [expr {$clk eq "" ? "none" : [get_name $clk]}]
+  puts $summary [format "%s %.1f %s %s %s" $tag [get_property $path slack] $clk_name \
+    [fv_pin [get_property $path startpoint]] [fv_pin [get_property $path endpoint]]]
+}
+foreach clk [all_clocks] {
+  set paths [find_timing_paths -path_delay max -to $clk -group_path_count 1]
+  if {[llength $paths] == 0} {
+    continue
+  }
+  set path [lindex $paths 0]
+  puts $summary [format "FV_WORST %s %.1f %s %s" [get_name $clk] [get_property $path slack] \
+    [fv_pin [get_property $path startpoint]] [fv_pin [get_property $path endpoint]]]
+}
+foreach path [find_timing_paths -path_delay max -group_path_count 20 -endpoint_path_count 1] {
+  fv_path_line $summary FV_PATH $path
+}
+foreach inst $::env(FV_UNIT_INSTS) {
+  set cell [get_cells $inst]
+  foreach dir {output input} {
+    set pins [get_pins -of_objects $cell -filter "direction == $dir"]
+    foreach path [find_timing_paths -path_delay max -through $pins -group_path_count 1] {
+      fv_path_line $summary FV_PATH $path
+    }
+  }
+}
+# Registers that launch the crossings of the crossing cells (fv_fifo_async: Gray pointers and
+# the data array; fv_sync_handshake: request and acknowledge toggles, payload).
+set xing_src {(wr_gray_q|rd_gray_q|fifo_mem_q|src_req_q|dst_ack_q|src_data_q)}
+foreach from_clk [all_clocks] {
+  foreach to_clk [all_clocks] {
+    if {[get_name $from_clk] eq [get_name $to_clk]} {
+      continue
+    }
+    foreach path [find_timing_paths -path_delay max -from $from_clk -to $to_clk \
+        -group_path_count 100000 -endpoint_path_count 1] {
+      set start [fv_pin [get_property $path startpoint]]
+      if {![regexp $xing_src $start]} {
+        puts $summary [format "FV_XING %.1f %s %s %s %s" [get_property $path slack] \
+          [get_name $from_clk] [get_name $to_clk] $start [fv_pin [get_property $path endpoint]]]
+      }
+    }
+  }
+}
+puts $summary "FV_END"
+close $summary
