@@ -24,7 +24,7 @@ HDL_FILES   = $(shell find rtl dv -type f \( -name '*.v' -o -name '*.sv' \) | so
 VERIBLE     = verible-verilog-format --flagfile=lint/verible.flags
 
 .PHONY: all lint lint-verilator lint-slang lint-format format test perf elab coverage formal \
-        synth clean
+        synth ff-arrays clean
 
 all: lint test elab
 
@@ -118,6 +118,15 @@ ORFS           = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
                  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR)/orfs \
                  FV_ROOT=$(CURDIR) FV_SYNTH_TOP=$(SYNTH_TOP) FV_SYNTH_F=$(SYNTH_F) \
                  FV_SYNTH_SDC=$(CURDIR)/$(SYNTH_SDC)
+
+# Flip-flop registers above 4,096 bits of each configuration (syn/fv_ff_arrays.py), listed in
+# build/synth/<configuration>/ff_arrays.txt.
+ff-arrays:
+	test -n "$${FLOW_HOME:-}" || { echo "FLOW_HOME is not set"; exit 1; }
+	for cfg in $(SYNTH_CONFIGS); do \
+	  $(PYTHON) syn/fv_ff_arrays.py --config $$cfg --out $(BUILD)/synth/$$cfg \
+	    --flow-home "$$FLOW_HOME"; \
+	done
 
 ifeq ($(origin SYNTH_TOP),undefined)
 synth:

@@ -203,15 +203,61 @@ to keep the same relations:
 
 - ``core_clk`` 2.0 ns, ``axi_aclk`` 2.5 ns, ``PCLK`` 10.0 ns (ASAP7 libraries use picoseconds:
   2000, 2500, 10000), one port each.
-- The three clocks are asynchronous clock groups. Every signal between domains passes through
-  the common crossing cells, whose function does not depend on the phase between the clocks, so
-  no path between the domains is timed. The bits of a Gray pointer or of a held handshake
-  payload must still reach their destination within about one destination period of each
-  other; physical implementation keeps each crossing cell's bits together.
+- The three clocks are unrelated, but they are not declared as asynchronous clock groups: the
+  paths that the crossing cells launch into another domain carry a maximum delay without the
+  clock edges (``set_max_delay -datapath_only``) of one period of the faster clock of the pair
+  (2000 ps for core and AXI, 2000 ps for APB and core). These paths are the Gray pointers of
+  ``fv_fifo_async`` to their synchronizers and its data array through the read port into the
+  read domain, and the request and acknowledge toggles of ``fv_sync_handshake`` to their
+  synchronizers and its held payload to the destination register. The bound keeps the bits of a
+  Gray pointer or of a payload within one period of each other, so the first synchronizer stage
+  sees the old or the new value, and the data ahead of the pointer or toggle that announces it.
+  Any other path between the domains would be timed as a synchronous path against the nearest
+  edges of the two clocks; ``make synth`` lists every such path (none are expected).
 - Input and output delays on every port: a quarter of the period outside the block on each
   side, relative to the clock of the port's domain (AXI ports to ``axi_aclk``, APB ports and
   ``irq`` to ``PCLK``). Resets and ``test_en`` are timed as inputs of their domain.
 - Timing exceptions carry their reason beside them in the SDC.
+
+Synthesis (syn/)
+================
+
+``make synth`` synthesizes each configuration bottom-up on ASAP7 and times it as one design
+(``syn/fv_synth.py``, ``SYNTH_CONFIGS`` = ``multicam sensor`` by default):
+
+1. Yosys elaborates the configuration's top level with the units as black boxes
+   (``syn/fv_units.tcl``) and lists each unit instance with the parameters it is instantiated
+   with. The units are the modules that ``fv_venc`` and ``fv_venc_pipe`` instantiate, except the
+   reset synchronizers: ``fv_sch_regs``, ``fv_sch_cmd``, ``fv_mem_port``, ``fv_src``, ``fv_rc``
+   and the pipeline's ``fv_rfc``, ``fv_ime``, ``fv_rfn``, ``fv_fme``, ``fv_md``, ``fv_nbr``,
+   ``fv_mc``, ``fv_tq_mb``, ``fv_dbf``, ``fv_vlc`` and ``fv_nal``. A module instantiated twice
+   with the same parameters is synthesized once; two parameter sets of one module stop the run
+   (the netlists would share a module name).
+2. Each unit gets its own ORFS synthesis run (``syn/config.mk``, the flow's
+   ``VERILOG_TOP_PARAMS``, ``syn/fv_unit.sdc`` for the mapping's 2 ns target), ``SYNTH_JOBS``
+   (2) at once at ``nice -n 10``; so does the top level with the units as black boxes
+   (``SYNTH_BLACKBOXES``): the reset synchronizers and the wiring. A run is reused while its
+   stamp (module, parameters, sources, flow settings) is unchanged.
+3. OpenSTA reads the unit netlists and the top-level netlist as one hierarchical design, reads
+   ``syn/fv_venc.sdc`` and reports the slow corner (``syn/sta_top.tcl``): the paths inside the
+   units and between them. Before placement the clocks are ideal and the reset nets unbuffered,
+   so data paths only are timed; recovery and removal wait for the layout flow.
+4. ``build/synth/<configuration>/summary.txt`` lists per unit the standard cells, flip-flops,
+   macros and macro bits (from Yosys's statistics of its netlist) and the total, the worst setup
+   slack per clock, the worst path leaving and entering each unit, and every path between the
+   domains that does not start at a crossing cell's register. The target fails on a failed run,
+   a missing or unparsed report and a clock without a figure; a negative slack is reported, not
+   failed on.
+
+``make synth SYNTH_TOP=<module> SYNTH_F=<file list> SYNTH_SDC=syn/fv_unit.sdc`` still
+synthesizes and times one module on its own with its default parameters (``syn/sta.tcl``).
+
+``make ff-arrays`` (``syn/fv_ff_arrays.py``) elaborates each configuration with the memory
+macros as black boxes, keeps the flip-flops after the memory passes the synthesis flow runs
+(memories of up to 4,096 bits become flip-flops there), and lists every register above 4,096
+bits with its instance in ``build/synth/<configuration>/ff_arrays.txt``: a vector or an unpacked
+array, with the copies of a generate loop summed. The results and the figures of the last runs are in ``README.md`` and
+``doc/known-issues.rst``.
 
 Design for test
 ===============

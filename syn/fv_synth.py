@@ -166,7 +166,7 @@ class Flow:
         h = hashlib.sha256()
         h.update(repr((module, sorted(params.items()), sdc, blackboxes, self.flist,
                        self.flow_home)).encode())
-        for f in self.sources() + ["syn/config.mk", sdc, "syn/fv_synth.py"]:
+        for f in self.sources() + ["syn/config.mk", sdc]:
             h.update(f.encode())
             h.update(open(os.path.join(self.root, f), "rb").read())
         return h.hexdigest()
@@ -284,36 +284,43 @@ class Flow:
 
 
 def parse_sta_summary(path, clocks):
-    slack = {}
-    paths = []
-    xings = []
+    """Worst path per clock, all FV_PATH records, crossing records."""
     if not os.path.isfile(path):
         die(f"timing summary {path} missing")
-    for line in open(path):
-        f = line.split()
-        if not f:
-            continue
-        if f[0] == "FV_WORST" and len(f) == 5:
-            slack[f[1]] = (f[2], f[3], f[4])
-        elif f[0] == "FV_PATH" and len(f) == 5:
-            paths.append(f[1:])
-        elif f[0] == "FV_XING" and len(f) == 6:
-            xings.append(f[1:])
-        elif f[0] == "FV_END":
-            pass
-        else:
-            die(f"{path}: line not parsed: {line.strip()}")
-    if not open(path).read().rstrip().endswith("FV_END"):
+    text = open(path).read()
+    if not text.rstrip().endswith("FV_END"):
         die(f"{path}: incomplete (no FV_END)")
+    paths = []
+    xings = []
+    for line in text.splitlines():
+        f = line.split()
+        try:
+            if f[0] == "FV_PATH" and len(f) == 6:
+                paths.append((float(f[1]), f[2], f[3], f[4], f[5]))
+            elif f[0] == "FV_XING" and len(f) == 6:
+                xings.append((float(f[1]), f[2], f[3], f[4], f[5]))
+            elif f == ["FV_END"]:
+                pass
+            else:
+                raise ValueError
+        except (ValueError, IndexError):
+            die(f"{path}: line not parsed: {line.strip()}")
+    worst = {}
+    for p in paths:
+        if p[1] not in worst or p[0] < worst[p[1]][0]:
+            worst[p[1]] = p
     for c in clocks:
-        if c not in slack:
-            die(f"{path}: no worst slack of clock {c}")
-    return slack, paths, xings
+        if c not in worst:
+            die(f"{path}: no path captured by clock {c}")
+    return worst, paths, xings
 
 
 def unit_of(pin, insts):
+    """The unit (module) a pin belongs to, 'top' for the top level's cells, 'port' for ports."""
     head = pin.split("/", 1)[0]
-    return head if head in insts else ("top" if "/" in pin else "port")
+    if head in insts:
+        return insts[head][0]
+    return "top" if "/" in pin else "port"
 
 
 def main():
@@ -327,6 +334,8 @@ def main():
     ap.add_argument("--only-units", action="store_true", help="stop after the unit runs")
     ap.add_argument("--exclude", action="append", default=[], metavar="MODULE",
                     help="do not start this unit's run (no timing unless its run is up to date)")
+    ap.add_argument("--path-count", type=int, default=5000,
+                    help="endpoints per path group whose worst path the summary classifies")
     ap.add_argument("--plan", action="store_true",
                     help="list the unit instances and the runs needed, then stop")
     args = ap.parse_args()
@@ -355,15 +364,12 @@ def main():
         json.dump({p: {"module": m, "params": prm} for p, (m, prm) in insts.items()}, fh,
                   indent=1, sort_keys=True)
 
-    # Largest first, so that the long runs overlap the short ones.
-    order = UNITS
-    jobs = []
-    for (module, params), paths in sorted(variants.items(), key=lambda kv: order.index(kv[0][0])):
+    # The short top-level run first, then the units, largest first (UNITS order), so that the
+    # long runs overlap the short ones.
+    jobs = [] if args.only_units else [("top", fl.top, {}, "syn/fv_venc.sdc", " ".join(UNITS))]
+    for (module, params), paths in sorted(variants.items(), key=lambda kv: UNITS.index(kv[0][0])):
         jobs.append((module, module, dict(params), "syn/fv_unit.sdc", ""))
-    jobs.append(("top", fl.top, {}, "syn/fv_venc.sdc", " ".join(UNITS)))
     no_sta = args.only_units
-    if args.only_units:
-        jobs = jobs[:-1]
     excluded = [j for j in jobs if j[0] in args.exclude]
     if any(not fl.is_done(*j) for j in excluded):
         jobs = [j for j in jobs if j[0] not in args.exclude]
@@ -422,8 +428,7 @@ def main():
             os.remove(f)
     env = dict(fl.env, FV_LIBS=" ".join(wc_libs), FV_NETLISTS=" ".join(netlists),
                FV_TOP=fl.top, FV_SDC=os.path.join(fl.root, "syn/fv_venc.sdc"),
-               FV_REPORT=report, FV_SUMMARY=summary,
-               FV_UNIT_INSTS=" ".join(sorted(insts)))
+               FV_REPORT=report, FV_SUMMARY=summary, FV_PATH_COUNT=str(args.path_count))
     print(f"fv_synth: OpenSTA of the assembled top level (log {sta_dir}/sta.log)", flush=True)
     rc = run(["sta", "-no_init", "-no_splash", "-exit", os.path.join(fl.root, "syn/sta_top.tcl")],
              os.path.join(sta_dir, "sta.log"), env=env, nice=args.nice)
@@ -454,23 +459,32 @@ def main():
                  f"{tot['macros']:>6,} {tot['macro_bits']:>11,}")
     lines.append("(cells: standard cells, flip-flops included, macros excluded)")
     lines.append("")
-    lines.append("Worst setup slack per clock (capture clock):")
+    lines.append("Worst setup slack per clock (capture clock; slack, start -> end):")
     for c in CLOCKS:
-        s, start, end = slack[c]
-        state = "VIOLATED" if float(s) < 0 else "MET"
-        lines.append(f"  {c:<9} {float(s):>9.1f} {state:<8} {start} -> {end}")
+        s, _, _, a, b = slack[c]
+        state = "VIOLATED" if s < 0 else "MET"
+        lines.append(f"  {c:<9} {s:>9.1f} {state:<8} {a} -> {b}")
     lines.append("")
-    inter = [p for p in paths if unit_of(p[2], insts) != unit_of(p[3], insts)]
-    lines.append("Worst paths between units (start unit -> end unit; slack, clock, start, end):")
+    # Paths between units, among the worst path to each of the worst endpoints of every clock
+    inter = {}
+    for s, ec, sc, a, b in paths:
+        ua, ub = unit_of(a, insts), unit_of(b, insts)
+        if ua != ub and ((ua, ub) not in inter or s < inter[(ua, ub)][0]):
+            inter[(ua, ub)] = (s, ec, a, b)
+    nviol = sum(1 for p in paths if p[0] < 0)
+    nviol_inter = sum(1 for p in paths
+                      if p[0] < 0 and unit_of(p[3], insts) != unit_of(p[4], insts))
+    lines.append(f"Endpoints classified: {len(paths):,} (the worst {args.path_count:,} of each "
+                 f"clock); violating: {nviol:,}, of them between units: {nviol_inter:,}")
+    lines.append("Worst path between each pair of units among them (slack, clock, start -> end):")
     if not inter:
-        lines.append("  none reported")
-    for s, c, a, b in inter:
-        lines.append(f"  {unit_of(a, insts)} -> {unit_of(b, insts)}: {float(s):.1f} {c} "
-                     f"{a} -> {b}")
+        lines.append("  none among the classified endpoints")
+    for (ua, ub), (s, ec, a, b) in sorted(inter.items(), key=lambda kv: kv[1][0]):
+        lines.append(f"  {ua} -> {ub}: {s:.1f} {ec} {a} -> {b}")
     lines.append("")
     lines.append(f"Clock-domain crossing paths outside the crossing cells: {len(xings)}")
     for s, fc, tc, a, b in xings:
-        lines.append(f"  {fc} -> {tc}: {float(s):.1f} {a} -> {b}")
+        lines.append(f"  {fc} -> {tc}: {s:.1f} {a} -> {b}")
     out = "\n".join(lines) + "\n"
     with open(os.path.join(fl.out, "summary.txt"), "w") as fh:
         fh.write(out)

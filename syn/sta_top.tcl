@@ -3,7 +3,7 @@
 # timed with syn/fv_venc.sdc at the slow corner, as one design.
 # Environment: FV_LIBS (liberty files of the slow corner), FV_NETLISTS (unit netlists and the
 # top-level netlist), FV_TOP, FV_SDC, FV_REPORT (full report), FV_SUMMARY (lines for the script),
-# FV_UNIT_INSTS (unit instance names in the top level).
+# FV_PATH_COUNT (endpoints per path group in the summary).
 # Before placement the clock and reset networks are ideal and unbuffered: data paths only; the
 # recovery and removal checks of the asynchronous resets are left to the layout flow.
 foreach lib $::env(FV_LIBS) {
@@ -27,42 +27,26 @@ report_tns -digits 1 >> $report
 report_worst_slack -max -digits 1 >> $report
 
 # Summary lines, one record a line (parsed by syn/fv_synth.py):
-#   FV_WORST <clock> <slack> <start pin> <end pin>      worst setup path captured by the clock
-#   FV_PATH <slack> <clock> <start pin> <end pin>       worst paths, and each unit's worst path
-#                                                        leaving and entering it
-#   FV_XING <slack> <from clock> <to clock> <start> <end>  a crossing path that does not start at
-#                                                        a register of the crossing cells
+#   FV_PATH <slack> <end clock> <start clock> <start pin> <end pin>
+#       the worst setup path to each of the worst FV_PATH_COUNT endpoints of every path group
+#   FV_XING <slack> <from clock> <to clock> <start pin> <end pin>
+#       a path between two clocks that does not start at a register of the crossing cells
 #   FV_END
 set summary [open $::env(FV_SUMMARY) w]
 proc fv_pin {pin} {
   return [string map {" " "_"} [get_full_name $pin]]
 }
-proc fv_path_line {summary tag path} {
-  set clk [get_property $path endpoint_clock]
-  set clk_name [expr {$clk eq "" ? "none" : [get_name $clk]}]
-  puts $summary [format "%s %.1f %s %s %s" $tag [get_property $path slack] $clk_name \
-    [fv_pin [get_property $path startpoint]] [fv_pin [get_property $path endpoint]]]
-}
-foreach clk [all_clocks] {
-  set paths [find_timing_paths -path_delay max -to $clk -group_path_count 1]
-  if {[llength $paths] == 0} {
-    continue
+proc fv_clk {clk} {
+  if {$clk eq "" || $clk eq "NULL"} {
+    return none
   }
-  set path [lindex $paths 0]
-  puts $summary [format "FV_WORST %s %.1f %s %s" [get_name $clk] [get_property $path slack] \
+  return [get_name $clk]
+}
+foreach path [find_timing_paths -path_delay max -group_path_count $::env(FV_PATH_COUNT) \
+    -endpoint_path_count 1] {
+  puts $summary [format "FV_PATH %.1f %s %s %s %s" [get_property $path slack] \
+    [fv_clk [get_property $path endpoint_clock]] [fv_clk [get_property $path startpoint_clock]] \
     [fv_pin [get_property $path startpoint]] [fv_pin [get_property $path endpoint]]]
-}
-foreach path [find_timing_paths -path_delay max -group_path_count 20 -endpoint_path_count 1] {
-  fv_path_line $summary FV_PATH $path
-}
-foreach inst $::env(FV_UNIT_INSTS) {
-  set cell [get_cells $inst]
-  foreach dir {output input} {
-    set pins [get_pins -of_objects $cell -filter "direction == $dir"]
-    foreach path [find_timing_paths -path_delay max -through $pins -group_path_count 1] {
-      fv_path_line $summary FV_PATH $path
-    }
-  }
 }
 # Registers that launch the crossings of the crossing cells (fv_fifo_async: Gray pointers and
 # the data array; fv_sync_handshake: request and acknowledge toggles, payload).
