@@ -204,16 +204,18 @@ to keep the same relations:
 - ``core_clk`` 2.0 ns, ``axi_aclk`` 2.5 ns, ``PCLK`` 10.0 ns (ASAP7 libraries use picoseconds:
   2000, 2500, 10000), one port each.
 - The three clocks are unrelated, but they are not declared as asynchronous clock groups: the
-  paths that the crossing cells launch into another domain carry a maximum delay without the
-  clock edges (``set_max_delay -datapath_only``) of one period of the faster clock of the pair
-  (2000 ps for core and AXI, 2000 ps for APB and core). These paths are the Gray pointers of
+  paths that the crossing cells launch into another domain carry a datapath-only maximum delay
+  (``set_max_delay -ignore_clock_latency``: the bound replaces the clock edges) of one period of
+  the faster clock of the pair (2000 ps for core and AXI, 2000 ps for APB and core). These paths are the Gray pointers of
   ``fv_fifo_async`` to their synchronizers and its data array through the read port into the
   read domain, and the request and acknowledge toggles of ``fv_sync_handshake`` to their
   synchronizers and its held payload to the destination register. The bound keeps the bits of a
   Gray pointer or of a payload within one period of each other, so the first synchronizer stage
   sees the old or the new value, and the data ahead of the pointer or toggle that announces it.
   Any other path between the domains would be timed as a synchronous path against the nearest
-  edges of the two clocks; ``make synth`` lists every such path (none are expected).
+  edges of the two clocks; ``make synth`` lists every such path (none are expected). Hold is not
+  checked between the domains (``set_false_path -hold``): with an unknown phase every arrival
+  order occurs, and the crossing cells tolerate any.
 - Input and output delays on every port: a quarter of the period outside the block on each
   side, relative to the clock of the port's domain (AXI ports to ``axi_aclk``, APB ports and
   ``irq`` to ``PCLK``). Resets and ``test_en`` are timed as inputs of their domain.

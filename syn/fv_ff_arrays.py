@@ -48,13 +48,17 @@ def main():
             continue
         _, _, path = mname.partition("$")
         inst = path.split(".", 1)[1] if "." in path else ""
+        # A bit can carry several names (a register and the wires assigned from it): the name
+        # with the fewest scope levels, then the shortest, is taken as the register's.
         bitname = {}
         for wname, w in mod.get("netnames", {}).items():
             if wname.startswith("$") or w.get("hide_name"):
                 continue
+            rank = (wname.count("."), len(wname), wname)
             for b in w["bits"]:
-                if isinstance(b, int):
-                    bitname.setdefault(b, wname)
+                if isinstance(b, int) and (b not in bitname or rank < bitname[b][0]):
+                    bitname[b] = (rank, wname)
+        bitname = {b: v[1] for b, v in bitname.items()}
         for cname, cell in mod.get("cells", {}).items():
             if "dff" not in cell["type"]:
                 sys.exit(f"fv_ff_arrays: {mname}: unexpected cell {cname} of {cell['type']}")

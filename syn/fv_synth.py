@@ -214,6 +214,20 @@ class Flow:
         print(f"  {name}: done", flush=True)
         return vdir
 
+    def port_stubs(self, modules):
+        """Port-only Verilog modules of black-boxed units, from the elaborated design."""
+        design = json.load(open(os.path.join(self.out, "instances.json")))["modules"]
+        text = ""
+        for m in modules:
+            ports = design[m]["ports"]
+            text += f"module {m} ({', '.join(ports)});\n"
+            for name, p in ports.items():
+                width = len(p["bits"])
+                rng = f" [{width - 1}:0]" if width > 1 else ""
+                text += f"  {p['direction']}{rng} {name};\n"
+            text += "endmodule\n"
+        return text
+
     # ------------------------------------------------------------------ statistics
     @staticmethod
     def lib_cells(libs):
@@ -336,6 +350,10 @@ def main():
                     help="do not start this unit's run (no timing unless its run is up to date)")
     ap.add_argument("--path-count", type=int, default=5000,
                     help="endpoints per path group whose worst path the summary classifies")
+    ap.add_argument("--stub", action="append", default=[], metavar="MODULE",
+                    help="time the design with this unit as a port-only stub when its run is not"
+                    " up to date: its inside and the paths through its ports are not timed, and"
+                    " the script fails at the end")
     ap.add_argument("--plan", action="store_true",
                     help="list the unit instances and the runs needed, then stop")
     args = ap.parse_args()
@@ -370,6 +388,8 @@ def main():
     for (module, params), paths in sorted(variants.items(), key=lambda kv: UNITS.index(kv[0][0])):
         jobs.append((module, module, dict(params), "syn/fv_unit.sdc", ""))
     no_sta = args.only_units
+    stubs = [j[0] for j in jobs if j[0] in args.stub and not fl.is_done(*j)]
+    jobs = [j for j in jobs if j[0] not in stubs]
     excluded = [j for j in jobs if j[0] in args.exclude]
     if any(not fl.is_done(*j) for j in excluded):
         jobs = [j for j in jobs if j[0] not in args.exclude]
@@ -403,6 +423,8 @@ def main():
     kinds = Flow.lib_cells(wc_libs)
     stats = {}
     for module in UNITS:
+        if module in stubs:
+            continue
         stats[module] = Flow.parse_stat(os.path.join(dirs[module], "stat.txt"), module, kinds,
                                         macros)
     stats["top"] = Flow.parse_stat(os.path.join(dirs["top"], "stat.txt"), fl.top, kinds, macros)
@@ -420,7 +442,12 @@ def main():
 
     sta_dir = os.path.join(fl.out, "sta")
     os.makedirs(sta_dir, exist_ok=True)
-    netlists = [os.path.join(dirs[m], "netlist.v") for m in UNITS] + [top_v]
+    netlists = [os.path.join(dirs[m], "netlist.v") for m in UNITS if m not in stubs] + [top_v]
+    if stubs:
+        stub_v = os.path.join(fl.out, "stubs.v")
+        with open(stub_v, "w") as fh:
+            fh.write(fl.port_stubs(stubs))
+        netlists.append(stub_v)
     report = os.path.join(sta_dir, "timing_wc.rpt")
     summary = os.path.join(sta_dir, "summary.txt")
     for f in (report, summary):
@@ -446,6 +473,10 @@ def main():
     tot = {"cells": 0, "ff": 0, "macros": 0, "macro_bits": 0}
     inst_of = {m: p for p, (m, _) in insts.items()}
     for module in UNITS + ["top"]:
+        if module in stubs:
+            lines.append(f"{module:<14} {inst_of[module]:<24} not synthesized: port-only stub, "
+                         "not timed")
+            continue
         s = stats[module]
         cells = s["cells"] - s["other"] - s["macros"]
         inst = inst_of.get(module, "(top level, wiring)")
@@ -474,8 +505,8 @@ def main():
     nviol = sum(1 for p in paths if p[0] < 0)
     nviol_inter = sum(1 for p in paths
                       if p[0] < 0 and unit_of(p[3], insts) != unit_of(p[4], insts))
-    lines.append(f"Endpoints classified: {len(paths):,} (the worst {args.path_count:,} of each "
-                 f"clock); violating: {nviol:,}, of them between units: {nviol_inter:,}")
+    lines.append(f"Endpoints classified: {len(paths):,} (the worst {args.path_count:,} of each path "
+                 f"group); violating: {nviol:,}, of them between units: {nviol_inter:,}")
     lines.append("Worst path between each pair of units among them (slack, clock, start -> end):")
     if not inter:
         lines.append("  none among the classified endpoints")
@@ -486,10 +517,15 @@ def main():
     for s, fc, tc, a, b in xings:
         lines.append(f"  {fc} -> {tc}: {s:.1f} {a} -> {b}")
     out = "\n".join(lines) + "\n"
+    if stubs:
+        out += (f"INCOMPLETE: {' '.join(stubs)} timed as port-only stubs (no netlist): their "
+                "inside and the paths through their ports are not timed\n")
     with open(os.path.join(fl.out, "summary.txt"), "w") as fh:
         fh.write(out)
     print(out)
     print(f"Timing report: {report}")
+    if stubs:
+        die("incomplete: units without netlist")
 
 
 if __name__ == "__main__":

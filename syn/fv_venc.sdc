@@ -10,9 +10,10 @@ create_clock -name PCLK -period 10000 [get_ports PCLK]
 # crossing cells: fv_fifo_async (Gray pointers, core and AXI domains, in fv_mem_xing) and
 # fv_sync_handshake (two-phase request/acknowledge with a held payload, APB and core domains, in
 # fv_sch_regs); the resets through fv_rst_sync. The paths these cells launch into the other
-# domain get a maximum delay below; the phase between the clocks is unknown, so they are timed
-# without the clock latencies and edges (-datapath_only). The bound is one period of the faster
-# clock of the pair, which every rule below needs at most:
+# domain get a maximum delay below, datapath only: the phase between the clocks is unknown, so
+# the bound replaces the clock edges and the clock latencies are ignored (the datapath-only form
+# that SDC and OpenSTA spell -ignore_clock_latency). The bound is one period of the faster clock
+# of the pair, which every rule below needs at most:
 #   - Gray pointer to the first synchronizer stage (wr_gray_q, rd_gray_q): one bit changes per
 #     update of the pointer. While the bits' delays differ by less than a period of either
 #     clock, the first stage samples the old or the new pointer, never a mix of the two.
@@ -28,12 +29,20 @@ create_clock -name PCLK -period 10000 [get_ports PCLK]
 #     toggle, so it must arrive within (SYNC_STAGES - 1) destination periods (fv_sync_handshake).
 # A path between the domains that none of these covers is timed as a synchronous path against
 # the nearest edges of the two clocks; syn/sta_top.tcl lists every such path (a crossing outside
-# the crossing cells, which the design does not expect).
+# the crossing cells, which the design does not expect). Hold is not checked between the
+# domains: with an unknown phase every arrival order occurs, and the crossing cells tolerate any.
+foreach clk_a {core_clk axi_aclk PCLK} {
+  foreach clk_b {core_clk axi_aclk PCLK} {
+    if {$clk_a ne $clk_b} {
+      set_false_path -hold -from [get_clocks $clk_a] -to [get_clocks $clk_b]
+    }
+  }
+}
 set fv_xing_constraints 0
 proc fv_xing_max_delay {delay from_list to_list} {
   global fv_xing_constraints
   if {[llength $from_list] > 0 && [llength $to_list] > 0} {
-    set_max_delay -datapath_only $delay -from $from_list -to $to_list
+    set_max_delay -ignore_clock_latency $delay -from $from_list -to $to_list
     incr fv_xing_constraints
   }
 }
@@ -61,8 +70,8 @@ fv_xing_max_delay $fifo_bound [fv_xing_cells *rd_gray_q*] [fv_xing_cells *u_sync
 set fifo_mem_q [fv_xing_outputs *fifo_mem_q*]
 if {[llength $fifo_mem_q] > 0} {
   foreach {wr_clk rd_clk} {core_clk axi_aclk axi_aclk core_clk} {
-    set_max_delay -datapath_only $fifo_bound -from [get_clocks $wr_clk] -through $fifo_mem_q \
-      -to [get_clocks $rd_clk]
+    set_max_delay -ignore_clock_latency $fifo_bound -from [get_clocks $wr_clk] \
+      -through $fifo_mem_q -to [get_clocks $rd_clk]
     incr fv_xing_constraints
   }
 }

@@ -76,8 +76,12 @@ SymbiYosys proofs of `dv/formal`). `.ci/run` installs the packages the checks us
 python3-docutils, perl, python3-click) and runs the same command. `make mutants` runs the 30
 deliberate one-line faults of `dv/mutants` (doc/mutants.rst), each in a copy of the tree against
 its killing test; `make perf` runs the 1280x720 measurements of `dv/tests_perf.list`;
-`make synth` runs ASAP7 synthesis and slow-corner timing through the OpenROAD flow scripts
-(`FLOW_HOME`), for the top level or, with `SYNTH_TOP`, `SYNTH_F` and `SYNTH_SDC`, one unit.
+`make synth` synthesizes each configuration bottom-up on ASAP7 through the OpenROAD flow
+scripts (`FLOW_HOME`): one run per unit with its instance's parameters, then the top level with
+the units as black boxes, then OpenSTA of the design assembled from the unit netlists at the slow
+corner, so the paths between units are timed (doc/integration.rst, synthesis); with `SYNTH_TOP`,
+`SYNTH_F` and `SYNTH_SDC` it synthesizes one module on its own. `make ff-arrays` lists the
+flip-flop registers above 4 Kbit of each configuration.
 
 ## Measured results
 
