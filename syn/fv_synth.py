@@ -505,8 +505,8 @@ def main():
     nviol = sum(1 for p in paths if p[0] < 0)
     nviol_inter = sum(1 for p in paths
                       if p[0] < 0 and unit_of(p[3], insts) != unit_of(p[4], insts))
-    lines.append(f"Endpoints classified: {len(paths):,} (the worst {args.path_count:,} of each path "
-                 f"group); violating: {nviol:,}, of them between units: {nviol_inter:,}")
+    lines.append(f"Endpoints classified: {len(paths):,} (the worst {args.path_count:,} of each"
+                 f" path group); violating: {nviol:,}, of them between units: {nviol_inter:,}")
     lines.append("Worst path between each pair of units among them (slack, clock, start -> end):")
     if not inter:
         lines.append("  none among the classified endpoints")
