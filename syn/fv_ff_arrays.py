@@ -48,13 +48,15 @@ def main():
             continue
         _, _, path = mname.partition("$")
         inst = path.split(".", 1)[1] if "." in path else ""
-        # A bit can carry several names (a register and the wires assigned from it): the name
-        # with the fewest scope levels, then the shortest, is taken as the register's.
+        # A bit can carry several names (a register, the wires and ports assigned from it):
+        # names other than ports first, then the shortest. The source line of the flip-flops
+        # (the always block) is listed as well, which names the register without doubt.
+        ports = set(mod.get("ports", {}))
         bitname = {}
         for wname, w in mod.get("netnames", {}).items():
             if wname.startswith("$") or w.get("hide_name"):
                 continue
-            rank = (wname.count("."), len(wname), wname)
+            rank = (wname in ports, len(wname), wname)
             for b in w["bits"]:
                 if isinstance(b, int) and (b not in bitname or rank < bitname[b][0]):
                     bitname[b] = (rank, wname)
@@ -65,18 +67,24 @@ def main():
             q = cell["connections"].get("Q")
             if q is None:
                 sys.exit(f"fv_ff_arrays: {mname}: {cname} has no Q")
+            src = cell.get("attributes", {}).get("src", "?").split("|")[0]
+            src = re.sub(r"(:\d+)\.\d+(-\d+\.\d+)?$", r"\1", src)
             for b in q:
                 total_ff += 1
                 name = bitname.get(b, "(unnamed)")
                 reg = re.sub(r"\[\d+\]", "", name)
                 key = (inst, reg)
-                groups[key] = groups.get(key, 0) + 1
+                n, srcs = groups.get(key, (0, set()))
+                srcs.add(src)
+                groups[key] = (n + 1, srcs)
     if total_ff == 0:
         sys.exit("fv_ff_arrays: no flip-flops found")
-    big = sorted(((n, i, r) for (i, r), n in groups.items() if n > args.min_bits), reverse=True)
-    lines = [f"{top}: {total_ff:,} flip-flop bits; registers of more than {args.min_bits:,} bits:"]
-    for n, inst, reg in big:
-        lines.append(f"  {n:>8,}  {inst}  {reg}")
+    big = sorted(((n, i, r, srcs) for (i, r), (n, srcs) in groups.items() if n > args.min_bits),
+                 reverse=True)
+    lines = [f"{top}: {total_ff:,} flip-flop bits; registers of more than {args.min_bits:,} bits"
+             " (bits, instance, register, source of its flip-flops):"]
+    for n, inst, reg, srcs in big:
+        lines.append(f"  {n:>8,}  {inst}  {reg}  {' '.join(sorted(srcs))}")
     if not big:
         lines.append("  none")
     out = "\n".join(lines) + "\n"

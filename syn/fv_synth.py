@@ -306,6 +306,7 @@ def parse_sta_summary(path, clocks):
         die(f"{path}: incomplete (no FV_END)")
     paths = []
     xings = []
+    xcons = []
     for line in text.splitlines():
         f = line.split()
         try:
@@ -313,6 +314,8 @@ def parse_sta_summary(path, clocks):
                 paths.append((float(f[1]), f[2], f[3], f[4], f[5]))
             elif f[0] == "FV_XING" and len(f) == 6:
                 xings.append((float(f[1]), f[2], f[3], f[4], f[5]))
+            elif f[0] == "FV_XCON" and len(f) == 4:
+                xcons.append((f[1], int(f[2]), int(f[3])))
             elif f == ["FV_END"]:
                 pass
             else:
@@ -326,7 +329,9 @@ def parse_sta_summary(path, clocks):
     for c in clocks:
         if c not in worst:
             die(f"{path}: no path captured by clock {c}")
-    return worst, paths, xings
+    if not xcons:
+        die(f"{path}: no crossing constraint recorded")
+    return worst, paths, xings, xcons
 
 
 def unit_of(pin, insts):
@@ -463,7 +468,8 @@ def main():
         die(f"OpenSTA failed (rc {rc}), see {sta_dir}/sta.log")
     if not os.path.isfile(report) or "worst slack" not in open(report).read():
         die(f"{report}: missing or without the worst slack")
-    slack, paths, xings = parse_sta_summary(summary, CLOCKS)
+    slack, paths, xings, xcons = parse_sta_summary(summary, CLOCKS)
+    empty = [c for c in xcons if c[1] == 0 or c[2] == 0]
 
     # Summary
     lines = [f"Synthesis of {fl.top}, bottom-up (ASAP7, ORFS), timing by OpenSTA at the slow "
@@ -513,6 +519,10 @@ def main():
     for (ua, ub), (s, ec, a, b) in sorted(inter.items(), key=lambda kv: kv[1][0]):
         lines.append(f"  {ua} -> {ub}: {s:.1f} {ec} {a} -> {b}")
     lines.append("")
+    lines.append("Crossing constraints of syn/fv_venc.sdc (objects at the start, at the end):")
+    for name, n_from, n_to in xcons:
+        note = "" if n_from and n_to else "  NOT APPLIED: no object found"
+        lines.append(f"  {name:<8} {n_from:>7,} {n_to:>7,}{note}")
     lines.append(f"Clock-domain crossing paths outside the crossing cells: {len(xings)}")
     for s, fc, tc, a, b in xings:
         lines.append(f"  {fc} -> {tc}: {s:.1f} {a} -> {b}")
@@ -526,6 +536,9 @@ def main():
     print(f"Timing report: {report}")
     if stubs:
         die("incomplete: units without netlist")
+    if empty:
+        die("crossing constraints that found no object: "
+            + " ".join(c[0] for c in empty))
 
 
 if __name__ == "__main__":

@@ -38,12 +38,14 @@ foreach clk_a {core_clk axi_aclk PCLK} {
     }
   }
 }
-set fv_xing_constraints 0
-proc fv_xing_max_delay {delay from_list to_list} {
-  global fv_xing_constraints
+# Each constraint is recorded with the number of objects it found at each end
+# (fv_xing_report), so that a timing script can check that none found nothing.
+set fv_xing_report {}
+proc fv_xing_max_delay {name delay from_list to_list} {
+  global fv_xing_report
+  lappend fv_xing_report [list $name [llength $from_list] [llength $to_list]]
   if {[llength $from_list] > 0 && [llength $to_list] > 0} {
     set_max_delay -ignore_clock_latency $delay -from $from_list -to $to_list
-    incr fv_xing_constraints
   }
 }
 proc fv_xing_cells {pattern} {
@@ -63,22 +65,23 @@ set fifo_bound 2000
 set handshake_bound 2000
 # Gray pointers to their synchronizer's stages (a pointer register reaches only the first stage
 # of its own synchronizer).
-fv_xing_max_delay $fifo_bound [fv_xing_cells *wr_gray_q*] [fv_xing_cells *u_sync_wr_ptr*]
-fv_xing_max_delay $fifo_bound [fv_xing_cells *rd_gray_q*] [fv_xing_cells *u_sync_rd_ptr*]
+fv_xing_max_delay wr_gray $fifo_bound [fv_xing_cells *wr_gray_q*] [fv_xing_cells *u_sync_wr_ptr*]
+fv_xing_max_delay rd_gray $fifo_bound [fv_xing_cells *rd_gray_q*] [fv_xing_cells *u_sync_rd_ptr*]
 # FIFO data array through the read port to the read domain's registers: launched by the write
 # clock, captured by the read clock (the array's own hold path stays a single-clock path).
 set fifo_mem_q [fv_xing_outputs *fifo_mem_q*]
+lappend fv_xing_report [list fifo_mem [llength $fifo_mem_q] 1]
 if {[llength $fifo_mem_q] > 0} {
   foreach {wr_clk rd_clk} {core_clk axi_aclk axi_aclk core_clk} {
     set_max_delay -ignore_clock_latency $fifo_bound -from [get_clocks $wr_clk] \
       -through $fifo_mem_q -to [get_clocks $rd_clk]
-    incr fv_xing_constraints
   }
 }
 # Handshake toggles to their synchronizer's stages, and the held payload
-fv_xing_max_delay $handshake_bound [fv_xing_cells *src_req_q*] [fv_xing_cells *u_sync_req*]
-fv_xing_max_delay $handshake_bound [fv_xing_cells *dst_ack_q*] [fv_xing_cells *u_sync_ack*]
-fv_xing_max_delay $handshake_bound [fv_xing_cells *src_data_q*] [fv_xing_cells *dst_data_q*]
+fv_xing_max_delay req $handshake_bound [fv_xing_cells *src_req_q*] [fv_xing_cells *u_sync_req*]
+fv_xing_max_delay ack $handshake_bound [fv_xing_cells *dst_ack_q*] [fv_xing_cells *u_sync_ack*]
+fv_xing_max_delay payload $handshake_bound [fv_xing_cells *src_data_q*] \
+  [fv_xing_cells *dst_data_q*]
 
 # Port delays: a quarter of the period outside the block on each side, relative to the clock of
 # the port's domain. Resets and test_en are timed as inputs of their domain as well.

@@ -31,6 +31,8 @@ report_worst_slack -max -digits 1 >> $report
 #       the worst setup path to each of the worst FV_PATH_COUNT endpoints of every path group
 #   FV_XING <slack> <from clock> <to clock> <start pin> <end pin>
 #       a path between two clocks that does not start at a register of the crossing cells
+#   FV_XCON <name> <objects at the start> <objects at the end>
+#       one crossing constraint of the SDC (fv_xing_report)
 #   FV_END
 set summary [open $::env(FV_SUMMARY) w]
 proc fv_pin {pin} {
@@ -65,6 +67,9 @@ foreach from_clk [all_clocks] {
       }
     }
   }
+}
+foreach con $fv_xing_report {
+  puts $summary "FV_XCON [join $con { }]"
 }
 puts $summary "FV_END"
 close $summary
