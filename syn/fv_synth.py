@@ -185,10 +185,22 @@ class Flow:
         """One ORFS synthesis run; returns the folder holding netlist.v and stat.txt."""
         vdir = self.run_dir(name, blackboxes)
         stamp = self.stamp(module, params, sdc, blackboxes)
-        sfile = os.path.join(vdir, "stamp")
         if self.is_done(name, module, params, sdc, blackboxes):
             print(f"  {name}: up to date ({vdir})", flush=True)
             return vdir
+        # A second instance of this script on the same folder skips a run the first one holds.
+        lock = vdir + ".lock"
+        try:
+            os.makedirs(lock)
+        except FileExistsError:
+            raise RuntimeError(f"{name}: run held by another process ({lock})")
+        try:
+            return self.synth_locked(name, module, params, sdc, blackboxes, vdir, stamp)
+        finally:
+            os.rmdir(lock)
+
+    def synth_locked(self, name, module, params, sdc, blackboxes, vdir, stamp):
+        sfile = os.path.join(vdir, "stamp")
         shutil.rmtree(vdir, ignore_errors=True)
         os.makedirs(vdir)
         work = os.path.join(vdir, "orfs")
@@ -359,6 +371,9 @@ def main():
                     help="time the design with this unit as a port-only stub when its run is not"
                     " up to date: its inside and the paths through its ports are not timed, and"
                     " the script fails at the end")
+    ap.add_argument("--reverse", action="store_true",
+                    help="start the unit runs smallest first (a second instance on the same"
+                    " folder then meets the first one halfway)")
     ap.add_argument("--plan", action="store_true",
                     help="list the unit instances and the runs needed, then stop")
     args = ap.parse_args()
@@ -390,7 +405,8 @@ def main():
     # The short top-level run first, then the units, largest first (UNITS order), so that the
     # long runs overlap the short ones.
     jobs = [] if args.only_units else [("top", fl.top, {}, "syn/fv_venc.sdc", " ".join(UNITS))]
-    for (module, params), paths in sorted(variants.items(), key=lambda kv: UNITS.index(kv[0][0])):
+    for (module, params), paths in sorted(variants.items(), key=lambda kv: UNITS.index(kv[0][0]),
+                                          reverse=args.reverse):
         jobs.append((module, module, dict(params), "syn/fv_unit.sdc", ""))
     no_sta = args.only_units
     stubs = [j[0] for j in jobs if j[0] in args.stub and not fl.is_done(*j)]
