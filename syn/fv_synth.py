@@ -360,12 +360,13 @@ def main():
     ap.add_argument("--root", default=".")
     ap.add_argument("--out", required=True)
     ap.add_argument("--jobs", type=int, default=2)
-    ap.add_argument("--nice", type=int, default=10)
+    ap.add_argument("--nice", type=int, default=10, help="niceness of the ORFS runs")
+    ap.add_argument("--sta-nice", type=int, default=5, help="niceness of the OpenSTA run")
     ap.add_argument("--flow-home", default=os.environ.get("FLOW_HOME"))
     ap.add_argument("--only-units", action="store_true", help="stop after the unit runs")
     ap.add_argument("--exclude", action="append", default=[], metavar="MODULE",
                     help="do not start this unit's run (no timing unless its run is up to date)")
-    ap.add_argument("--path-count", type=int, default=5000,
+    ap.add_argument("--path-count", type=int, default=2000,
                     help="endpoints per path group whose worst path the summary classifies")
     ap.add_argument("--stub", action="append", default=[], metavar="MODULE",
                     help="time the design with this unit as a port-only stub when its run is not"
@@ -479,7 +480,7 @@ def main():
                FV_REPORT=report, FV_SUMMARY=summary, FV_PATH_COUNT=str(args.path_count))
     print(f"fv_synth: OpenSTA of the assembled top level (log {sta_dir}/sta.log)", flush=True)
     rc = run(["sta", "-no_init", "-no_splash", "-exit", os.path.join(fl.root, "syn/sta_top.tcl")],
-             os.path.join(sta_dir, "sta.log"), env=env, nice=args.nice)
+             os.path.join(sta_dir, "sta.log"), env=env, nice=args.sta_nice)
     if rc != 0:
         die(f"OpenSTA failed (rc {rc}), see {sta_dir}/sta.log")
     if not os.path.isfile(report) or "worst slack" not in open(report).read():
