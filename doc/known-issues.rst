@@ -209,22 +209,43 @@ one-row slices, multi-camera):
 Timing at the slow corner against the clocks of the requirements, data paths only (the recovery
 and removal checks of the unbuffered reset nets wait for the layout flow, syn/sta.tcl):
 
-- ``make synth`` of the whole multi-camera configuration with the pipeline connected: not
-  measured. The first run was killed by the machine's out-of-memory handler during Yosys's
-  optimization (10.6 GB peak after an hour, with other builds running); a second run with
-  SYNTH_HIERARCHICAL=1 had not finished its gate mapping after more than two hours. The last
-  figure of the top level, before the pipeline was connected (register file, command processor,
-  memory port, source fetch, rate control), was +379.6 ps; core 2 ns, AXI 2.5 ns, APB 10 ns.
-  Every unit's own figure is below; the paths between units are not timed.
+- ``make synth`` (bottom-up: one ORFS run per unit, the top level with the units as black
+  boxes, OpenSTA of the assembled design; doc/integration.rst, synthesis), multi-camera:
+  incomplete. On a machine loaded near 30 the unit runs at nice 10 advanced slowly: md's run
+  (714,392 cells before its last changes) was stopped after 70 minutes, 36 of them in ABC's
+  mapping, to free a synthesis slot; by the end of the work period the top level and fme, rc
+  and src were synthesized, the other units were not, and the assembled design was not timed.
+- ``make synth``, sensor-node configuration: not run; the multi-camera unit runs took the two
+  synthesis slots of the machine until the end of the work period.
+- The crossing check of ``make synth`` classifies a path between two clocks as covered by the
+  name of the register it starts at (the crossing cells' registers); a register of another
+  module with one of those names would pass unnoticed. The asynchronous FIFOs and the
+  handshakes each get one bound (2000 ps), not one per direction.
+- The summary's paths between units are taken from the worst 2,000 endpoints of each path
+  group; a path between units with more slack than those is not listed.
 - Units on their own with syn/fv_unit.sdc (2 ns, a quarter period of input and output delay),
   each by ``make synth SYNTH_TOP=<top> SYNTH_F=<file list> SYNTH_SDC=syn/fv_unit.sdc``:
   fv_tq_mb (rtl/tq/tq.f) +61.9 ps, fv_src (rtl/src/src.f) +761.2 ps, fv_rc (rtl/rc/rc.f)
   +666.4 ps, fv_rfc (rtl/refc/refc.f) +296.4 ps, fv_ime (rtl/ime/ime.f) +447.7 ps, fv_dbf
   (rtl/dbf/dbf.f) +123.2 ps, fv_vlc (rtl/ec/ec.f) +617.9 ps, fv_nal (rtl/ec/nal.f) +162.7 ps,
   fv_mc (rtl/tq/mc.f) +423.3 ps, fv_rfn (rtl/fme/rfn.f) +596.1 ps, fv_nbr (rtl/nbr/nbr.f)
-  +508.5 ps, fv_fme (rtl/fme/fme.f) +351.8 ps, fv_md (rtl/md/md.f) +327.1 ps (before its last
+  +508.5 ps, fv_fme (rtl/fme/fme.f) +351.8 ps (repeated on 19 December, unchanged),
+  fv_md (rtl/md/md.f) +327.1 ps (before its last
   changes, above), fv_sch_cmd (rtl/sched/sched_cmd.f) +160.9 ps (before the aborted-run end
   change).
+
+Flip-flop registers above 4 Kbit (``make ff-arrays``, both configurations; the memory passes of
+the synthesis flow leave them as flip-flops). Each belongs behind the RAM wrappers or needs a
+reason to stay in flip-flops:
+
+- md, fv_md_breg (two instances, u_f.g_list[0] and [1]): the row registers
+  g_buf.g_row[].g_used.g_chunk[].chunk_q, 9,216 bits each, both configurations.
+- fme, fv_fme_win (u_frac.u_seq.u_win): cp_buf, 8,192 bits (multi-camera), 6,144 (sensor-node).
+- sched, fv_sch_regs_apb (u_sch_regs.u_regs_apb): the channel register words
+  g_ch[].g_reg[].word_q, 7,424 bits (multi-camera; under 4 Kbit with the sensor-node
+  configuration's two channels).
+- md, fv_md_pst (u_f.u_pst): g_yu[].q, 6,144 bits, both configurations.
+- rfn, fv_rfn_load (u_load): shd, 4,600 bits, both configurations.
 
 Checks not yet run
 ==================
@@ -241,5 +262,5 @@ Checks not yet run
   not in .ci/run: with the test suite and coverage it would pass CI's two-hour limit.
 - pnr (layout of the smallest configuration, gate-level reset check): not run; it needs the
   whole design.
-- synth of the whole multi-camera configuration with the pipeline did not complete (above); the
-  sensor-node configuration is not synthesized.
+- synth: the bottom-up run of the multi-camera configuration is incomplete and the sensor-node
+  configuration is not synthesized (above, timing).
