@@ -251,6 +251,12 @@ Synthesis (syn/)
    a missing or unparsed report and a clock without a figure; a negative slack is reported, not
    failed on.
 
+Run directly, ``syn/fv_synth.py`` also takes ``--plan`` (list the instances and the runs due),
+``--exclude <unit>`` (do not start that run), ``--reverse`` (smallest units first, for a second
+instance sharing the folder; each run is locked) and ``--stub <unit>`` (time the design with
+that unit as a port-only stub when it has no netlist: its inside and the paths through its ports
+are not timed, and the script fails at the end).
+
 ``make synth SYNTH_TOP=<module> SYNTH_F=<file list> SYNTH_SDC=syn/fv_unit.sdc`` still
 synthesizes and times one module on its own with its default parameters (``syn/sta.tcl``).
 

@@ -64,9 +64,13 @@ proc fv_xing_outputs {pattern} {
 set fifo_bound 2000
 set handshake_bound 2000
 # Gray pointers to their synchronizer's stages (a pointer register reaches only the first stage
-# of its own synchronizer).
+# of its own synchronizer). The most significant bit of a Gray code equals that of the binary
+# pointer, so synthesis keeps one flip-flop for both, named after the binary pointer: the
+# binary pointers are named as starting points as well.
 fv_xing_max_delay wr_gray $fifo_bound [fv_xing_cells *wr_gray_q*] [fv_xing_cells *u_sync_wr_ptr*]
 fv_xing_max_delay rd_gray $fifo_bound [fv_xing_cells *rd_gray_q*] [fv_xing_cells *u_sync_rd_ptr*]
+fv_xing_max_delay wr_msb $fifo_bound [fv_xing_cells *wr_bin_q*] [fv_xing_cells *u_sync_wr_ptr*]
+fv_xing_max_delay rd_msb $fifo_bound [fv_xing_cells *rd_bin_q*] [fv_xing_cells *u_sync_rd_ptr*]
 # FIFO data array through the read port to the read domain's registers: launched by the write
 # clock, captured by the read clock (the array's own hold path stays a single-clock path).
 set fifo_mem_q [fv_xing_outputs *fifo_mem_q*]
@@ -80,8 +84,9 @@ if {[llength $fifo_mem_q] > 0} {
 # Handshake toggles to their synchronizer's stages, and the held payload
 fv_xing_max_delay req $handshake_bound [fv_xing_cells *src_req_q*] [fv_xing_cells *u_sync_req*]
 fv_xing_max_delay ack $handshake_bound [fv_xing_cells *dst_ack_q*] [fv_xing_cells *u_sync_ack*]
+# The destination payload register may carry the name of the output it drives (dst_data).
 fv_xing_max_delay payload $handshake_bound [fv_xing_cells *src_data_q*] \
-  [fv_xing_cells *dst_data_q*]
+  [fv_xing_cells *dst_data*]
 
 # Port delays: a quarter of the period outside the block on each side, relative to the clock of
 # the port's domain. Resets and test_en are timed as inputs of their domain as well.

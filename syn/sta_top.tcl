@@ -50,9 +50,10 @@ foreach path [find_timing_paths -path_delay max -group_path_count $::env(FV_PATH
     [fv_clk [get_property $path endpoint_clock]] [fv_clk [get_property $path startpoint_clock]] \
     [fv_pin [get_property $path startpoint]] [fv_pin [get_property $path endpoint]]]
 }
-# Registers that launch the crossings of the crossing cells (fv_fifo_async: Gray pointers and
-# the data array; fv_sync_handshake: request and acknowledge toggles, payload).
-set xing_src {(wr_gray_q|rd_gray_q|fifo_mem_q|src_req_q|dst_ack_q|src_data_q)}
+# Registers that launch the crossings of the crossing cells (fv_fifo_async: Gray pointers, the
+# binary pointers' most significant bits that synthesis shares with them, the data array;
+# fv_sync_handshake: request and acknowledge toggles, payload).
+set xing_src {(wr_gray_q|rd_gray_q|wr_bin_q|rd_bin_q|fifo_mem_q|src_req_q|dst_ack_q|src_data_q)}
 foreach from_clk [all_clocks] {
   foreach to_clk [all_clocks] {
     if {[get_name $from_clk] eq [get_name $to_clk]} {
