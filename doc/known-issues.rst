@@ -213,18 +213,20 @@ and removal checks of the unbuffered reset nets wait for the layout flow, syn/st
   boxes, OpenSTA of the assembled design; doc/integration.rst, synthesis), multi-camera:
   incomplete (19 December). On a machine loaded near 30 the unit runs at nice 10 advanced
   slowly: md's run (714,392 cells before its last changes) was stopped after 70 minutes, 36 of
-  them in ABC's mapping, to free a synthesis slot, and rfn's run was stopped unfinished at the
+  them in ABC's mapping, to free a synthesis slot, and rfc's run was stopped unfinished at the
   end of the work period. Synthesized with their instances' parameters: the top level, fme
   (the netlist of the same day's ``make synth SYNTH_TOP=fv_fme``, whose parameters equal the
-  instance's), ime, mem_port, sch_regs, src and rc (figures in README.md). md, rfn, rfc, tq,
-  mc, dbf, vlc, nal, nbr and sch_cmd were timed as port-only stubs (``syn/fv_synth.py
+  instance's), ime, rfn, nal, nbr, mem_port, sch_regs, sch_cmd, src and rc (figures in
+  README.md). md, rfc, tq, mc, dbf and vlc were timed as port-only stubs (``syn/fv_synth.py
   --stub``): their inside and every path through their ports are not timed, and the script
-  reports the run as incomplete. Over what was timed, worst setup slack: core_clk +351.8 ps (inside fme, as on its
-  own), axi_aclk +1,552.6 ps (m_axi_rvalid to the R FIFO of mem_port), PCLK +6,581.4 ps (PADDR
-  to sch_regs); no violating endpoint among the worst 2,000 of each path group, no path between
-  two timed units among them, and every crossing constraint found its registers (the Gray
-  pointers and their shared most significant bits, the FIFO data arrays, the handshake toggles
-  and payloads), with no path between two domains outside the crossing cells.
+  reports the run as incomplete. Over what was timed, worst setup slack: core_clk +351.8 ps
+  (inside fme, as on its own), axi_aclk +1,552.6 ps (m_axi_rvalid to the R FIFO of mem_port),
+  PCLK +6,581.4 ps (PADDR to sch_regs); no violating endpoint among the worst 2,000 of each
+  path group. Worst paths between units among them: rfn to fme +358.5 ps (u_load.ld_rs to a
+  reference-bank write address), sch_regs to sch_cmd +409.0 ps, nal to sch_cmd +543.4 ps, nal
+  to mem_port +576.3 ps. Every crossing constraint found its registers (the Gray pointers and
+  their shared most significant bits, the FIFO data arrays, the handshake toggles and
+  payloads), and no path between two domains runs outside the crossing cells.
 - ``make synth``, sensor-node configuration: not run; the multi-camera unit runs took the two
   synthesis slots of the machine until the end of the work period.
 - The crossing check of ``make synth`` classifies a path between two clocks as covered by the

@@ -98,7 +98,7 @@ Each figure names the target that measured it; the requirements' targets and eve
 | Transform and reconstruction, cycles per MB (budget 200) | 109.0 | `make test` (`fv_tq_mb`) |
 | Deblocking, cycles per MB (budget 200) | 126.7 | `make test` (`fv_dbf`) |
 | Mutants killed | 29 of 30, 1 waived | `make mutants` |
-| Timing of the multi-camera configuration assembled from its unit netlists | incomplete: 6 of the 16 units synthesized, the other 10 timed as port-only stubs; worst setup slack over what was timed: core +351.8, AXI +1,552.6, APB +6,581.4 ps, no path between two domains outside the crossing cells (`doc/known-issues.rst`) | `make synth` |
+| Timing of the multi-camera configuration assembled from its unit netlists | incomplete: 10 of the 16 units synthesized, the other 6 timed as port-only stubs; worst setup slack over what was timed: core +351.8, AXI +1,552.6, APB +6,581.4 ps, no path between two domains outside the crossing cells (`doc/known-issues.rst`) | `make synth` |
 
 ### Synthesis (ASAP7, multi-camera, `make synth`)
 
@@ -112,21 +112,21 @@ in flip-flops (`make ff-arrays`) are listed in `doc/known-issues.rst`.
 | `fv_md` (u_venc.u_pipe.u_md) | not synthesized in the last run | | | |
 | `fv_fme` (u_venc.u_pipe.u_fme) | 394,378 | 50,739 | 102 | 155,392 |
 | `fv_ime` (u_venc.u_pipe.u_ime) | 123,111 | 16,900 | 0 | 0 |
-| `fv_rfn` (u_venc.u_pipe.u_rfn) | not synthesized in the last run | | | |
+| `fv_rfn` (u_venc.u_pipe.u_rfn) | 150,899 | 21,569 | 0 | 0 |
 | `fv_rfc` (u_venc.u_pipe.u_rfc) | not synthesized in the last run | | | |
 | `fv_tq_mb` (u_venc.u_pipe.u_tq) | not synthesized in the last run | | | |
 | `fv_mc` (u_venc.u_pipe.u_mc) | not synthesized in the last run | | | |
 | `fv_dbf` (u_venc.u_pipe.u_dbf) | not synthesized in the last run | | | |
 | `fv_vlc` (u_venc.u_pipe.u_vlc) | not synthesized in the last run | | | |
-| `fv_nal` (u_venc.u_pipe.u_nal) | not synthesized in the last run | | | |
-| `fv_nbr` (u_venc.u_pipe.u_nbr) | not synthesized in the last run | | | |
+| `fv_nal` (u_venc.u_pipe.u_nal) | 36,547 | 5,617 | 4 | 24,576 |
+| `fv_nbr` (u_venc.u_pipe.u_nbr) | 68,420 | 14,030 | 16 | 131,072 |
 | `fv_mem_port` (u_venc.u_mem_port) | 110,028 | 20,976 | 27 | 39,744 |
 | `fv_sch_regs` (u_venc.u_sch_regs) | 37,171 | 7,495 | 0 | 0 |
-| `fv_sch_cmd` (u_venc.u_sch_cmd) | not synthesized in the last run | | | |
+| `fv_sch_cmd` (u_venc.u_sch_cmd) | 73,658 | 14,040 | 2 | 8,192 |
 | `fv_src` (u_venc.u_src) | 30,230 | 4,589 | 4 | 32,768 |
 | `fv_rc` (u_venc.u_rc) | 18,655 | 2,454 | 2 | 16,384 |
 | top level (reset synchronizers, wiring) | 26 | 8 | 0 | 0 |
-| **total of the synthesized units** | 713,599 | 103,161 | 135 | 244,288 |
+| **total of the synthesized units** | 1,043,123 | 158,417 | 157 | 408,128 |
 
 The timing of each unit synthesized on its own is listed in `doc/known-issues.rst`, each with its
 `make synth SYNTH_TOP=...` command.
