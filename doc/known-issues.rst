@@ -176,6 +176,9 @@ are not per-frame figures there.
   CBR channel's P frames averaged 230.0 bits per MB and the VBR channel's 85.4 (the fixed-QP
   channel's 85.8): with K = 32 the row QPs follow the buffer about three frames late, which
   eight frames of 12 MBs cannot settle.
+- Rate control at the top level runs in the multi-camera configuration only
+  (``fv_venc_enc_rc_multicam``); CBR and VBR of the sensor-node configuration are exercised by
+  the rate-control unit tests (``fv_rc``, ``fv_rc_narrow``) only.
 - ``fv_venc_enc_soft_rst_multicam``: CH_BS_WR_PTR returns to 0 with the core, so slices of a
   frame cut by the soft reset that are published after the last ring read before the CTRL
   write are not seen; the drain check allows 16 AXI cycles after the CTRL write completes for
@@ -190,11 +193,12 @@ Weaknesses
   ``sch_reg_ch_en``) is not exercised by any test: ``fv_vlc`` holds the input high and no
   top-level test re-enables a channel and compares staging headers.
 - Soft reset at the top level: ``fv_venc_top_rst_*`` checks that no AXI burst starts during
-  the drain, but its traffic at the soft reset (descriptor fetches and status writes) has no
-  write burst in its data phase, so the WSTRB-zero completion is checked only by the memory-port
-  unit test (phase drain) and the bound assertion a_drain_wstrb of fv_mem_chk, which no
-  top-level test drives with such a burst.
-- SOFTRST_PLACEHOLDER
+  the drain; ``fv_venc_enc_soft_rst_multicam`` (a frame of each of two channels in flight)
+  checks that no write beat with a strobe set is taken on AXI later than 16 AXI cycles after the
+  CTRL write completes (the specification gives no figure for the request's crossing), the
+  registers after the reset and a bit-exact restart. Neither records whether a write burst was
+  in its data phase at the reset, so the WSTRB-zero completion of such a burst is checked only by
+  the memory-port unit test (phase drain) and the bound assertion a_drain_wstrb of fv_mem_chk.
 - Reference model: its staging-slot image follows an earlier revision of doc/formats.rst in
   places; the scoreboard compares byte streams and reconstructions only, not staging slots.
 - Sensor-node: coding rows in turn makes every P and B MB wait for its left neighbor's mode
