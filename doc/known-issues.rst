@@ -148,9 +148,9 @@ are not per-frame figures there.
   (the panning tests move left, right and down only; the upward motion of
   ``fv_venc_enc_ipb_mix_*`` clamps none on the top side). The environment's self-test
   ``fv_env_sb_cover`` hits them against the model alone. Line and branch coverage of the RTL
-  from ``make test``: 97.5% of lines and 98.8% of branches (``make coverage``, in the
+  from ``make test``: 97.6% of lines and 98.7% of branches (``make coverage``, in the six-core
   clean-clone run of ``.ci/run`` below; the top-level tests on the shared models carry no line
-  points), every unit folder at 93.0% of lines (rtl/ec) and 95.7% of branches (rtl/sched) or
+  points), every unit folder at 93.3% of lines (rtl/ec) and 95.7% of branches (rtl/sched) or
   more.
 - Clamped-center cover points left_x_frame and top_x_frame: not hit by fv_env_sb_cover; the
   model's search does not produce them on its content (reason in dv/tests/fv_env_cov.bins), and
@@ -385,23 +385,26 @@ Checks not yet run
   (tb_fv_venc_reset; two of the four whole-encoder builds of ``make test``): it drives the AXI
   response payloads at random while their valids stay low, where tb_fv_venc_top serves the AXI
   port with the memory agent, and the test class is written against that harness's interface.
-- CI time: ``.ci/run`` (make lint test elab coverage formal mutants), run once on a clean clone
-  of this tree with all eight cores, on the shared machine under load (seven other engineers'
-  builds and a synthesis run; load average 26 to 31): 3,130 s (52 minutes; 3,148 s with the
-  package installation), inside CI's 120-minute limit and over the half-hour aim of the
-  requirements. Per target: lint 257 s, test 2,196 s (138 passed, 0 failed; 7 jobs, the memory
-  bound at 9,165 MB available), elab 106 s, coverage 1 s, formal 4 s, mutants 566 s. The four
-  whole-encoder builds take most of make test under that load: the shared top-level models
-  1,288 s (multi-camera) and 999 s (sensor-node), the reset smoke tests' builds 845 s and
-  753 s. Not measured under ``taskset -c 0,1`` (two cores): no time was left for a second run.
-- Top-level test times (``make test``, the run above): the 25 tests on the shared models take
-  755 s of run time together; the longest is ``fv_venc_regs_multicam`` at 122 s (every register
-  of eight channels through the APB port at the stated PCLK, its check's content), then
-  ``fv_venc_top_desc_multicam`` 62 s, ``fv_venc_top_desc_sensor`` 57 s and
-  ``fv_venc_enc_axi_random_sensor`` 54 s. No test's content was cut: the time went to the
-  whole encoder's per-cycle evaluation, which the shared models now run at -O1 without line
-  points. The longest unit tests (build included) are ``fv_md_sensor`` 394 s,
-  ``fv_md_multicam_b8bi`` 370 s and ``fv_md_multicam`` 358 s.
+- CI time: ``.ci/run`` (make lint test elab coverage formal mutants) on clean clones of this
+  tree, two runs side by side on the eight-core machine, each pinned with ``taskset``: on two
+  cores (``taskset -c 0,1``) 3,323 s (55 minutes: lint 94 s, test 2,398 s with 159 passed, 0
+  failed and 7 known failures, elab 92 s, coverage 2 s, formal 2 s, mutants 732 s), under the
+  60-minute bound for two cores with 5 minutes to spare; on six cores (``taskset -c 2-7``)
+  1,245 s (21 minutes: lint 93 s, test 815 s, elab 81 s, coverage 2 s, formal 2 s, mutants
+  248 s), under the half-hour aim of the requirements. Both used 5,290 to 5,360 s of user CPU
+  time. The two-core run was of the tree before its last documentation commit (which also took
+  ``fv_venc_enc_soft_rst_multicam`` off the known failures; it passed in both runs), and its
+  first minutes shared the machine with a run of the top-level tests. New top-level tests add
+  to the two-core time, whose margin is small.
+- Top-level test times (``make test`` in the six-core run above): the 37 tests on the shared
+  models take 556 s of run time together; the longest are ``fv_venc_enc_ipb_mix_sensor`` 49 s,
+  ``fv_venc_regs_multicam`` 48 s (every register of eight channels through the APB port at the
+  stated PCLK, its check's content) and ``fv_venc_enc_rc_multicam`` 40 s. The two shared models
+  built in 213 s (multi-camera) and 186 s (sensor-node), the reset smoke tests' builds in 172 s
+  and 160 s. No test's content was cut: the time goes to the whole encoder's per-cycle
+  evaluation, which the shared models run at -O1 without line points. The longest unit tests
+  (build included) are ``fv_md_multicam`` 147 s, ``fv_md_sensor`` 141 s and
+  ``fv_md_multicam_b8bi`` 134 s.
 - Test runner memory bound: peak resident sizes (largest process, /usr/bin/time -v and the
   runner's own count) of a whole-encoder build 1,209 MB (shared multi-camera model at -O1;
   1,094 MB at -O0) and 2,218 MB for the reset smoke test's build with line points, of a
@@ -410,7 +413,7 @@ Checks not yet run
   other users of the machine take during the run.
 - mutants: ``make mutants`` (doc/mutants.rst) runs the 30 drawn faults of dv/mutants/mutants.tsv
   in .ci/run: 29 killed, 1 waived (fv_dbf_mem, unreachable from fv_dbf; no eqy proof run), in
-  566 s at 8 jobs in the run above (2,344 s at -j 2 before); mutant 9, whose killing test
+  248 s at 6 jobs and 732 s at 2 jobs in the runs above; mutant 9, whose killing test
   ``fv_venc_top_desc_sensor`` needs a whole-encoder build of the mutated copy, is the longest.
 - pnr (layout of the smallest configuration, gate-level reset check): not run; it needs the
   whole design.

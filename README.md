@@ -99,14 +99,17 @@ Each figure names the target that measured it; the requirements' targets and eve
 
 | Figure | Value | Measured by |
 |---|---|---|
-| Core cycles per MB, 1280x720 IDR + P, multi-camera (target 240) | 216.7 (I 186.9, P 246.6) | `make perf` (`fv_venc_enc_perf_multicam`) |
+| Core cycles per MB, 1280x720 IDR + P, multi-camera (target 240) | 216.7 (I 186.9, P 246.6: the P frame alone missed) | `make perf` (`fv_venc_enc_perf_multicam`) |
 | Luma reference bytes per MB, panning P frame, 1280x720 (target 1,100) | 978.5 | `make perf` (`fv_venc_enc_perf_multicam`) |
+| Core cycles per MB, 1280x720 B frame between I and P, multi-camera (target 240) | 275.3: missed (I 186.9, P 246.6, 236.3 over the three frames) | `make perf` (`fv_venc_enc_perf_b_multicam`, run before the beat-wide packer) |
+| Regulators, fullest 10,000-cycle window of four channels against the byte budget (target within 5%) | 104.49%, 102.95%, 102.68%, 102.28% | `fv_venc_enc_regul_perf_multicam` of `dv/tests_perf.list`, run on the encoding tests' -O0 build |
 | Slice-done latency from the last MB's coarse-search entry (target 2,500) | worst 4,070 (I), 1,798 (P): missed | `make perf` (`fv_venc_enc_perf_multicam`) |
 | Memory port, R and W beats per AXI cycle without backpressure | 1.0000 and 1.0000 | `make test` (`fv_mem_128`) |
 | Coarse search, cycles per MB, P / B (budget 200) | 111 / 178 (multi-camera), 36 / 62 (sensor-node) | `make test` (`fv_ime_multicam`, `fv_ime_sensor`) |
 | Transform and reconstruction, cycles per MB (budget 200) | 109.0 | `make test` (`fv_tq_mb`) |
 | Deblocking, cycles per MB (budget 200) | 126.7 | `make test` (`fv_dbf`) |
 | Mutants killed | 29 of 30, 1 waived | `make mutants` |
+| `.ci/run` wall time on a clean clone, two cores / six cores (`taskset`) | 3,323 s / 1,245 s | `.ci/run` |
 | Timing of the multi-camera configuration assembled from its unit netlists | incomplete: 10 of the 16 units synthesized, the other 6 timed as port-only stubs; worst setup slack over what was timed: core +351.8, AXI +1,552.6, APB +6,581.4 ps, no path between two domains outside the crossing cells (`doc/known-issues.rst`) | `make synth` |
 
 ### Synthesis (ASAP7, multi-camera, `make synth`)
