@@ -143,6 +143,11 @@ class fv_env_desc;
     put_word(b, FV_DSC_REC_COL_OFS, addr_word(rec_col));
   endfunction
 
+  // L0 and L1 name one picture (a B frame with L0_Y equal to L1_Y).
+  function bit same_ref();
+    return ftype == FV_DSC_TYPE_B && l0_y == l1_y;
+  endfunction
+
   function int w_mb();
     return (crop_w + 15) / 16;
   endfunction
@@ -154,8 +159,11 @@ class fv_env_desc;
   // Codes the loaded source of channel ch in the reference model with this descriptor's frame
   // parameters (fme_on: CTRL.FME_EN; ch_slice_h: CH_STREAM.SLICE_H, the height of SLICE_H =
   // FV_DSC_SLICE_DEFAULT); returns fvm_dpi_encode's result.
+  // A B frame whose L0_Y equals its L1_Y names one picture in both lists (doc/formats.rst,
+  // descriptor layout): the model takes its last reference as both.
   function int model_encode(int ch, bit fme_on = 1'b1, int ch_slice_h = FV_DSC_SLICE_FRAME);
     int sh = slice_h == FV_DSC_SLICE_DEFAULT ? ch_slice_h : slice_h;
+    if (fvm_dpi_same_ref(ch, int'(same_ref())) != 0) return -1;
     return fvm_dpi_encode(
       ch,
       ftype,

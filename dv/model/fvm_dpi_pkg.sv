@@ -152,7 +152,12 @@ package fvm_dpi_pkg;
     input int    crop_h
   );
 
-  // Frame encode and results.
+  // Frame encode and results. fvm_dpi_same_ref(ch, 1) before fvm_dpi_encode: that one B frame
+  // names one picture in L0 and L1 (descriptor L0_Y equal to L1_Y), the channel's last reference.
+  import "DPI-C" function int fvm_dpi_same_ref(
+    input int ch,
+    input int same
+  );
   import "DPI-C" function int fvm_dpi_encode(
     input int ch,
     input int ftype,

@@ -359,7 +359,8 @@ class fv_venc_enc_chan #(
   // deblocking; poc: the descriptor's POC (display order; -1 takes twice the coding-order
   // index). The L0 reference of a P frame is the previous I or P frame of the channel; a B frame
   // takes the last two I or P frames in coding order, the earlier as L0 and the later as L1 (the
-  // model's references). Returns 0 on success.
+  // model's references), or, with a single earlier I or P frame, that picture as L0 and L1.
+  // Returns 0 on success.
   function int add_frame(fv_env_pkg::fv_env_frame f, fv_env_pkg::fv_env_layout lay, int ftype,
                          bit idr, int slice_h, bit qp_ovr = 1'b0, int qp = 0, int dbf_idc = 0,
                          int alpha = 0, int beta = 0, int poc = -1,
@@ -415,6 +416,17 @@ class fv_venc_enc_chan #(
         l0_idx   = k;
       end
       n_ref++;
+    end
+    // A B frame with a single earlier I or P frame names that picture in both lists
+    if (ftype == fv_env_pkg::FV_DSC_TYPE_B && n_ref == 1) begin
+      d.l0_y   = d.l1_y;
+      d.l0_c   = d.l1_c;
+      d.l0_col = d.l1_col;
+      for (int k = i - 1; k >= 0; k--)
+      if (descs[k].ftype != fv_env_pkg::FV_DSC_TYPE_B) begin
+        l0_idx = k;
+        break;
+      end
     end
     if (is_rt) d.deadline = 32'hFFFF_FFFF;  // rewritten from TIMER.TICK before the doorbell
     if (outcome == fv_regs_pkg::FV_FSTAT_NEED_IDR) begin

@@ -31,8 +31,8 @@ struct ChannelParams {
   int level_idc = 40;
   int cqpo = 0;                 // chroma_qp_index_offset (-12..12)
   RcSettings rc;
-  // max_num_ref_frames of the SPS: 2 (doc/algorithms-coding.rst, SPS), so that a B frame's
-  // list 0 and list 1 find the past and the future reference in the decoder's DPB.
+  // max_num_ref_frames of the SPS: 2 (doc/algorithms-coding.rst, SPS), so that the decoder's
+  // DPB keeps both reference pictures a B frame's lists name (L0 and L1 may name one picture).
   int max_num_ref_frames = 2;
 };
 
@@ -51,6 +51,9 @@ struct FrameParams {
   bool qp_ovr = false;          // code the frame at qp (descriptor QP_OVR)
   int qp = 26;
   bool fme_on = true;           // FME_ON = CFG_FME_EN and CTRL.FME_EN
+  // B frame whose L0 and L1 name one picture (descriptor L0_Y equal to L1_Y): both lists
+  // hold the last reference, and deblocking compares pictures, not lists.
+  bool same_ref = false;
 };
 
 // A reference picture: deblocked reconstruction and colocated motion data (I, P frames).
@@ -115,7 +118,8 @@ class ChannelEncoder {
  public:
   ChannelEncoder(const EncConfig& cfg, const ChannelParams& ch);
   // Encode one frame. P frames use the last reference (L0); B frames the previous (L0) and
-  // the last (L1) reference in coding order. frame_num is taken from p when
+  // the last (L1) reference in coding order, or the last reference in both lists when
+  // p.same_ref is set. frame_num is taken from p when
   // auto_frame_num() is false.
   EncodedFrame encode(const Frame& src, FrameParams p);
   void set_auto_frame_num(bool on) { auto_frame_num_ = on; }

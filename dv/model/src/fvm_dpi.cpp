@@ -40,6 +40,7 @@ struct Channel {
   bool have_last = false;
   std::vector<uint8_t> ring;
   size_t ring_wp = 0;
+  bool same_ref = false;   // the next frame's L0 and L1 name one picture
 };
 
 struct State {
@@ -228,6 +229,16 @@ int fvm_dpi_src_file(int ch, const char* path, int width, int height, int nv12, 
 
 // ---- Frame encode ---------------------------------------------------------------------
 
+// The next fvm_dpi_encode of the channel codes a B frame whose L0 and L1 name one picture
+// (same 1: the descriptor's L0_Y equals its L1_Y, doc/formats.rst); it applies to that one
+// frame. Returns 0.
+int fvm_dpi_same_ref(int ch, int same) {
+  Channel* c = chan(ch);
+  if (!c) return -1;
+  c->same_ref = same != 0;
+  return 0;
+}
+
 // Codes the channel's loaded source. type 0 I, 1 P, 2 B. Returns 0, or a negative value on an
 // error (fvm_dpi_error gives the message).
 int fvm_dpi_encode(int ch, int type, int idr, int sps_pps, int slice_h, int dbf_idc, int alpha,
@@ -254,6 +265,8 @@ int fvm_dpi_encode(int ch, int type, int idr, int sps_pps, int slice_h, int dbf_
     p.qp_ovr = qp_ovr != 0;
     p.qp = qp;
     p.fme_on = fme_on != 0;
+    p.same_ref = type == 2 && c->same_ref;
+    c->same_ref = false;
     c->last = c->enc->encode(src, p);
     c->have_last = true;
     if (!c->ring.empty()) c->ring_wp = fvm::ring_place(c->ring, c->ring_wp, c->last.bytes);

@@ -178,7 +178,7 @@ EncodedFrame ChannelEncoder::encode(const Frame& src, FrameParams p) {
     r0 = last_.get();
     if (!r0) throw std::logic_error("encode: P frame without a reference");
   } else if (st == SliceType::B) {
-    r0 = prev_.get();
+    r0 = p.same_ref ? last_.get() : prev_.get();
     r1 = last_.get();
     if (!r0 || !r1) throw std::logic_error("encode: B frame without two references");
   }
@@ -411,7 +411,9 @@ EncodedFrame ChannelEncoder::encode(const Frame& src, FrameParams p) {
     for (int b = 0; b < 16; ++b) {
       if (d.nzc.luma[b] > 0) di.nz = uint16_t(di.nz | (1u << b));
       for (int l = 0; l < 2; ++l) {
-        di.ref_pic[l][b] = d.ref[l][b] >= 0 ? l : -1;
+        // Picture identity: list l names picture l, or picture 0 in both lists when L0 and
+        // L1 are one picture (the standard compares pictures, not lists).
+        di.ref_pic[l][b] = d.ref[l][b] >= 0 ? (p.same_ref ? 0 : l) : -1;
         di.mv[l][b] = d.mv[l][b];
       }
     }

@@ -1,6 +1,7 @@
 #!/bin/sh
 # Fulmar-VENC reference model: check of the DPI-C layer (dv/model/fvm_dpi_pkg.sv,
-# dv/model/src/fvm_dpi.cpp) under Verilator against the standalone encoder.
+# dv/model/src/fvm_dpi.cpp) under Verilator against the standalone encoder: IDR and P frames,
+# then an IDR frame and B frames that name it in both lists.
 #
 #   dv/model/test/fvm_dpi_check.sh [BUILD_DIR]
 #
@@ -32,12 +33,23 @@ ffmpeg -nostdin -hide_banner -v error -y -f lavfi -i mandelbrot=size=176x144:rat
 "$ENC" -i src.yuv -o ref.264 --recon ref_rec.yuv --width 176 --height 144 --frames 3 \
   --crop 4,2,168,136 --qp-i 27 --qp-p 29 --cqpo 2 --slice group --idc 2 --alpha 1 \
   --beta -1 || fail "fvm_enc failed"
+# The same frames as an IDR frame and two B frames that name it in both lists.
+"$ENC" -i src.yuv -o ref_b.264 --recon ref_b_rec.yuv --width 176 --height 144 --frames 3 \
+  --crop 4,2,168,136 --qp-i 27 --qp-p 29 --qp-b 30 --cqpo 2 --slice group --idc 2 --alpha 1 \
+  --beta -1 --bsame 2 || fail "fvm_enc failed (B frames)"
 verilator --binary -j 2 -Wall --top-module fvm_dpi_check -Mdir obj \
   "$MODEL/fvm_dpi_pkg.sv" "$HERE/fvm_dpi_check.sv" "$BUILD/model/libfvm.a" \
   -o fvm_dpi_check > build.log 2>&1 || { cat build.log; fail "verilator build failed"; }
-./obj/fvm_dpi_check +src=src.yuv +ref264=ref.264 +refrec=ref_rec.yuv +frames=3 > run.log 2>&1
-rc=$?
-cat run.log
-[ $rc -eq 0 ] || fail "simulation exit status $rc"
-grep -q "^TEST PASSED $NAME\$" run.log || fail "no pass line"
+for run in p b; do
+  if [ $run = p ]; then
+    ./obj/fvm_dpi_check +src=src.yuv +ref264=ref.264 +refrec=ref_rec.yuv +frames=3 > run.log 2>&1
+  else
+    ./obj/fvm_dpi_check +src=src.yuv +ref264=ref_b.264 +refrec=ref_b_rec.yuv +frames=3 \
+      +bsame=2 > run.log 2>&1
+  fi
+  rc=$?
+  cat run.log
+  [ $rc -eq 0 ] || fail "simulation exit status $rc"
+  grep -q "^TEST PASSED $NAME\$" run.log || fail "no pass line"
+done
 echo "TEST PASSED $NAME"

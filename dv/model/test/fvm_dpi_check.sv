@@ -1,9 +1,10 @@
 // Fulmar-VENC reference model: check of the DPI-C layer against the standalone encoder.
 // Loads raw source frames through fvm_dpi_src_byte with a line pitch wider than the picture
 // (the memory layout of a descriptor's source), codes an IDR frame and P frames through
-// fvm_dpi_encode, and compares the byte stream, the bitstream ring (with a wrap) and the
-// reconstruction with the files fvm_enc wrote for the same parameters.
-// Plusargs: +src=FILE +ref264=FILE +refrec=FILE +frames=N. Prints TEST PASSED last.
+// fvm_dpi_encode (with +bsame=N the N frames after the IDR frame as B frames that name it in
+// both lists, fvm_dpi_same_ref), and compares the byte stream, the bitstream ring (with a wrap)
+// and the reconstruction with the files fvm_enc wrote for the same parameters.
+// Plusargs: +src=FILE +ref264=FILE +refrec=FILE +frames=N +bsame=N. Prints TEST PASSED last.
 module fvm_dpi_check;
   import fvm_dpi_pkg::*;
 
@@ -42,6 +43,8 @@ module fvm_dpi_check;
     string s264;
     string srec;
     int    frames;
+    int    bsame;
+    int    ftype;
     int    fd;
     int    rc;
     int    pos;
@@ -52,6 +55,7 @@ module fvm_dpi_check;
     if (!$value$plusargs("ref264=%s", s264)) s264 = "ref.264";
     if (!$value$plusargs("refrec=%s", srec)) srec = "ref_rec.yuv";
     if (!$value$plusargs("frames=%d", frames)) frames = 3;
+    if (!$value$plusargs("bsame=%d", bsame)) bsame = 0;
     read_file(s264, ref_stream);
     read_file(srec, ref_rec);
     rc = fvm_dpi_init(FVM_CFG_MULTICAM, 2);
@@ -92,7 +96,9 @@ module fvm_dpi_check;
           );
         end
       end
-      rc |= fvm_dpi_encode(1, f == 0 ? 0 : 1, f == 0 ? 1 : 0, 0, 1, 2, 1, -1, 2 * f, 0, 0, 0, 1);
+      ftype = f == 0 ? 0 : (f <= bsame ? 2 : 1);
+      rc |= fvm_dpi_same_ref(1, int'(ftype == 2));
+      rc |= fvm_dpi_encode(1, ftype, f == 0 ? 1 : 0, 0, 1, 2, 1, -1, 2 * f, 0, 0, 0, 1);
       if (rc != 0) begin
         $display("frame %0d: encode failed: %s", f, fvm_dpi_error());
         errors++;

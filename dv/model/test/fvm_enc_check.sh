@@ -5,12 +5,13 @@
 #
 # Builds the model library and dv/model/tools/fvm_enc in BUILD_DIR (default: the repository's
 # build/ folder), runs the encoder self-checks (dv/model/test/fvm_enc_selftest.cpp), makes
-# source frames with ffmpeg's lavfi generators, encodes them with a set
-# of parameter sets (IDR + P frames, B frames, slice heights, deblocking idc 0/1/2 and
-# offsets, cropped sizes, both configurations, fractional search on and off, fixed QP, CBR,
-# VBR, I_PCM fallback), decodes every stream with ffmpeg and compares the decoded frames with
-# the model's reconstruction byte for byte. Exits non-zero on any mismatch, on any ffmpeg
-# error and when ffmpeg is missing. Prints "TEST PASSED fvm_enc_ffmpeg" last on success.
+# source frames with ffmpeg's lavfi generators, encodes them with a set of parameter sets
+# (IDR + P frames, B frames, B frames with one picture in both lists, slice heights, deblocking
+# idc 0/1/2 and offsets, cropped sizes, both configurations, fractional search on and off,
+# fixed QP, CBR, VBR, I_PCM fallback), decodes every stream with ffmpeg and compares the
+# decoded frames with the model's reconstruction byte for byte. Exits non-zero on any mismatch,
+# on any ffmpeg error and when ffmpeg is missing. Prints "TEST PASSED fvm_enc_ffmpeg" last on
+# success.
 set -u
 NAME=fvm_enc_ffmpeg
 HERE=$(cd "$(dirname "$0")" && pwd)
@@ -120,6 +121,9 @@ case_run pan.yuv 352 288 --qp 30 --bframes 1 --slice group
 case_run mand.yuv 176 144 --qp 26 --bframes 2 --idc 2 --slice row --fme 0
 case_run fast.yuv 352 288 --qp 30 --slice group
 case_run fast.yuv 352 288 --qp 30 --slice frame --bframes 1
+# B frames after an IDR frame that name it in both lists (bS compares pictures, not lists).
+case_run pan.yuv 352 288 --qp 30 --bsame 3 --slice group
+case_run fast.yuv 352 288 --qp 32 --bsame 3 --slice frame --fme 0
 # Sensor-node configuration (rows coded in turn).
 case_run med.yuv 352 288 --config sensor --qp 30 --slice frame
 case_run med.yuv 352 288 --config sensor --qp 30 --slice row --bframes 1
@@ -131,6 +135,7 @@ case_run noise.yuv 176 144 --config sensor --qp 14 --slice group
 case_run pan.yuv 352 288 --config sensor --qp 30 --slice group --idc 1
 case_run pan.yuv 352 288 --config sensor --qp 30 --bframes 1 --fme 0
 case_run tsrc.yuv 176 144 --config sensor --qp 28 --bframes 1 --slice group
+case_run med.yuv 352 288 --config sensor --qp 30 --bsame 3 --slice row
 
 echo "$N cases, $FAILS failed"
 [ "$FAILS" -eq 0 ] || fail "$FAILS of $N cases failed"

@@ -6,7 +6,8 @@
 // rectangle (default the whole picture) with the transaction-level model of one channel and
 // writes the Annex B stream and the reconstruction (deblocked, cropped, yuv420p, display
 // order). The GOP is an IDR frame then P frames (--gop sets the IDR period), with
-// --bframes N non-reference B frames between references.
+// --bframes N non-reference B frames between references; --bsame N codes the N frames after
+// each IDR frame as B frames that name the IDR frame in both lists (L0 and L1 one picture).
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -26,6 +27,8 @@ void usage() {
                "  --frames N              frames to code (default all in the file)\n"
                "  --gop N                 IDR period in frames (0: first frame only)\n"
                "  --bframes N             B frames between reference frames (default 0)\n"
+               "  --bsame N               B frames after each IDR frame, L0 = L1 = the IDR\n"
+               "                          frame (default 0)\n"
                "  --qp Q                  fixed QP of every frame type (default 28)\n"
                "  --qp-i/--qp-p/--qp-b Q  fixed or nominal QP per frame type\n"
                "  --rc fixed|cbr|vbr      rate-control mode (default fixed)\n"
@@ -176,27 +179,32 @@ int main(int argc, char** argv) {
   struct Job {
     int display;
     int type;
+    bool same_ref;
   };
+  int nsame = get("--bsame", 0);
   std::vector<Job> jobs;
   {
     int d = 0;
     while (d < nframes) {
       bool idr = d == 0 || (gop > 0 && d % gop == 0);
       if (idr) {
-        jobs.push_back({d, 0});
+        jobs.push_back({d, 0, false});
         ++d;
+        for (int k = 0; k < nsame && d < nframes && !(gop > 0 && d % gop == 0); ++k, ++d) {
+          jobs.push_back({d, 2, true});
+        }
         continue;
       }
       int next_idr = gop > 0 ? ((d + gop - 1) / gop) * gop : nframes;
       int ref = d + nb;
       if (ref >= nframes || ref >= next_idr) {
         // Tail: code the remaining frames as P.
-        jobs.push_back({d, 1});
+        jobs.push_back({d, 1, false});
         ++d;
         continue;
       }
-      jobs.push_back({ref, 1});
-      for (int b = d; b < ref; ++b) jobs.push_back({b, 2});
+      jobs.push_back({ref, 1, false});
+      for (int b = d; b < ref; ++b) jobs.push_back({b, 2, false});
       d = ref + 1;
     }
   }
@@ -231,6 +239,7 @@ int main(int argc, char** argv) {
     fp.idr_pic_id = idr_id & 0xffff;
     if (fp.idr) ++idr_id;
     fp.fme_on = get("--fme", 1) != 0;
+    fp.same_ref = j.same_ref;
     fvm::EncodedFrame ef;
     try {
       ef = enc.encode(src, fp);
