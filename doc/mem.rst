@@ -423,8 +423,11 @@ dv/assert/common/fv_common_bind.sv):
 * ``fv_mem_chk`` on fv_mem_port: payload held until ready on every client AR, AW, W and R port
   and on AR, AW, W of AXI and on ``mem_sch_err``; CLI equal to the client number; beat-aligned
   bursts inside 4 KB at the clients and on AXI; exactly LEN + 1 read beats per burst in request
-  order; ``w_last`` on beat LEN; no ``b_valid`` without an accepted request; at most MAX_RD_OUT
-  reads and MAX_WR_OUT writes outstanding on AXI; RLAST after ARLEN + 1 beats per ID; INCR of
+  order; ``w_last`` on beat LEN; no ``b_valid`` without an accepted request; per write client
+  at most ORD_DEPTH + 1 bursts past their last beat without a response (the response order
+  queue, local bursts of aborted frames included) and ORD_DEPTH + 3 requests without a response
+  (two more in the request skid buffer); at most MAX_RD_OUT reads and MAX_WR_OUT writes
+  outstanding on AXI; RLAST after ARLEN + 1 beats per ID; INCR of
   the bus size; one-hot grants and data-phase owner; each write-slot pool within its size and a
   reserved slot only for its clients; while ``sch_drain`` is 1 no read or AXI write is granted
   and every beat entering the W register has WSTRB zero.

@@ -609,6 +609,15 @@ expected values come from sw/regs/fv_venc_regs.csv.
      - ``fv_venc_enc_abort_multicam``, ``fv_venc_enc_soft_rst_multicam``
      - cmd
      - registered
+   * - Abort with reconstruction writes in flight (sensor-node, two channels, 32x48 I and P
+       frames, random read latency, long write latency)
+     - CH_ABORT of channel 1 at its P frame's first RECW burst on AXI, so that the frame's
+       locally completed RECW bursts queue behind an AXI one; RECW requests issued with more than
+       CFG_MAX_WR_OUT writes outstanding at dbf's client port (counted, printed, at least one);
+       FSTAT ABORTED, ABORT_DONE, restart with an IDR frame; channel 0 bit-exact throughout
+     - ``fv_venc_enc_abort_recw_sensor``
+     - cmd
+     - registered
    * - Driver against a register model; header offsets against the description
      - every register and field of the description; ring wrap; ISR clears only read causes
      - ``fv_venc_drv_test``

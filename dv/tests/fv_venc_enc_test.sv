@@ -102,6 +102,11 @@ class fv_venc_enc_test #(
     if (chans[k].ch == ch) chans[k].grp_event(frmf, ft, gy0, rows, rit, rrow, bt0, bt1);
   endfunction
 
+  // dbf's RECW client port seen by the harness in a core cycle with a request handshake (req)
+  // or a write response (rsp); a test that counts outstanding writes overrides it.
+  virtual function void recw_event(bit req, bit rsp);
+  endfunction
+
   // Called when the watchdog expires, before the test fails: a test's partial figures.
   virtual function void report_expired();
   endfunction

@@ -11,13 +11,14 @@
 // FV_TB_ENC (file lists dv/tests/fv_venc_enc_<config>.f, which add the reference model and the
 // environment package) it also runs the encoding tests: +fv_test=<ipp|src_nv12|src_i420|crop|
 // slice_row|slice_group|slice_frame|pan|axi_random|ring_wrap_ep|ring_full|dbf_idc|qp|ipb|
-// ipb_mix|i16|perf|bus_error|abort|rc|regul|axi_limits|soft_rst>.
+// ipb_mix|i16|perf|bus_error|abort|abort_recw|rc|regul|axi_limits|soft_rst>.
 // For perf, three probes report to the test (fv_venc_enc_perf_test): each MB's coarse-search
 // entry (the src_ime_mb handshake inside fv_venc_pipe), nal's slice-done records (nal_sch_sdn,
 // ABT = 0) and the APB-domain event records that set CH_INT_STATUS.SLICE_DONE (at the next PCLK
 // edge, where irq follows them); a fourth hands sch's group-start events (sch_rfc_grp) to every
-// encoding test (belt tops checked by the B-frame tests). They observe the design and drive
-// nothing.
+// encoding test (belt tops checked by the B-frame tests), a fifth the request handshakes and write
+// responses of dbf's RECW client port (counted by fv_venc_enc_abort_recw_test). They observe the
+// design and drive nothing.
 `timescale 1ns / 1ps
 
 `ifdef FV_CFG_SENSOR
@@ -221,6 +222,16 @@ module tb_fv_venc_top;
   assign probe_ev_data = u_dut.u_venc.u_sch_regs.ev_dst_data;
   assign probe_grp_take = u_dut.u_venc.sch_rfc_grp_valid && u_dut.u_venc.sch_rfc_grp_ready;
   assign probe_grp_data = u_dut.u_venc.sch_rfc_grp_data;
+  wire probe_recw_req;
+  wire probe_recw_rsp;
+  assign probe_recw_req = u_dut.u_venc.u_pipe.recw_mem_aw_valid &&
+      u_dut.u_venc.u_pipe.recw_mem_aw_ready;
+  assign probe_recw_rsp = u_dut.u_venc.u_pipe.mem_recw_b_valid;
+
+  always @(posedge vif.core_clk) begin
+    if (enc_cur != null && (probe_recw_req || probe_recw_rsp))
+      enc_cur.recw_event(probe_recw_req, probe_recw_rsp);
+  end
 
   always @(posedge vif.core_clk) begin
     if (enc_cur != null && probe_grp_take)
@@ -341,6 +352,11 @@ module tb_fv_venc_top;
       "abort": begin
         abort_test = new(vif, axi, apb, cfg, name);
         enc_test   = abort_test;
+      end
+      "abort_recw": begin
+        fv_venc_enc_abort_recw_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) recw_test;
+        recw_test = new(vif, axi, apb, cfg, name);
+        enc_test  = recw_test;
       end
       "rc": begin
         rc_test  = new(vif, axi, apb, cfg, name);

@@ -9,8 +9,7 @@ bind fv_dbf fv_dbf_chk #(
   .LEN_LSB (FV_MRQ_LEN_LSB),
   .LEN_W   (FV_MRQ_LEN_W),
   .HTAG_LSB(FV_TDH_MBH_LSB + FV_MBH_TAG_LSB),
-  .HRL_BIT (FV_TDH_MBH_LSB + FV_MBH_FLG_LSB + FV_MBF_RUN_LAST),
-  .WR_MAX  (CFG_MAX_WR_OUT)
+  .HRL_BIT (FV_TDH_MBH_LSB + FV_MBH_FLG_LSB + FV_MBF_RUN_LAST)
 ) u_fv_dbf_chk (
   .clk             (clk),
   .rst_n           (rst_n),

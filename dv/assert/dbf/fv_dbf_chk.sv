@@ -4,7 +4,9 @@
 // outstanding writes, read beats only for requested reads and only during a restore), the
 // write-queue and job-queue pushes (only with room), the filter start, the state range and the
 // run-done event (only for a tag whose run end has been taken) (doc/interfaces.rst, Stage
-// handoff, Memory-port client interface, Abort, status and frame done; doc/dbf.rst).
+// handoff, Memory-port client interface, Abort, status and frame done; doc/dbf.rst). The bound
+// on a client's outstanding writes is the memory port's (its response order queue), asserted by
+// fv_mem_chk (doc/mem.rst).
 module fv_dbf_chk #(
   parameter int TDH_W    = 8,    // FV_TDH_W
   parameter int MRQ_W    = 8,    // FV_MRQ_W
@@ -15,8 +17,7 @@ module fv_dbf_chk #(
   parameter int LEN_LSB  = 0,    // FV_MRQ_LEN_LSB
   parameter int LEN_W    = 5,    // FV_MRQ_LEN_W
   parameter int HTAG_LSB = 0,    // tag of the header: FV_TDH_MBH_LSB + FV_MBH_TAG_LSB
-  parameter int HRL_BIT  = 0,    // RUN_LAST of the header: FV_TDH_MBH_LSB + FV_MBH_FLG_LSB + 3
-  parameter int WR_MAX   = 16    // writes outstanding per client at most (CFG_MAX_WR_OUT)
+  parameter int HRL_BIT  = 0     // RUN_LAST of the header: FV_TDH_MBH_LSB + FV_MBH_FLG_LSB + 3
 ) (
   input logic              clk,
   input logic              rst_n,
@@ -67,8 +68,7 @@ module fv_dbf_chk #(
   input logic [ TAG_W-1:0] done_tag
 );
 
-  localparam int CNT_W = $clog2(WR_MAX + 2);
-  localparam logic [CNT_W-1:0] WR_MAX_C = CNT_W'(WR_MAX);
+  localparam int CNT_W = 8;  // writes without response: wider than any order queue's bound
   localparam int RD_CNT_W = 12;  // restore reads in flight: at most one per MB column
 
   // Ownership model of the input buffer: producer write half (toggles at each header
@@ -230,15 +230,12 @@ module fv_dbf_chk #(
   a_one_client :
   assert property (!((recw_aw_valid || recw_w_valid) && (dbsv_aw_valid || dbsv_w_valid)));
 
-  // Responses only for outstanding writes; at most WR_MAX outstanding per client
+  // Responses only for outstanding writes (the number outstanding is the memory port's: an
+  // aborted frame's bursts complete locally behind the AXI bursts before them)
   a_recw_b_out :
   assert property (recw_b_valid |-> (rec_out_q != '0));
   a_dbsv_b_out :
   assert property (dbsv_b_valid |-> (sv_out_q != '0));
-  a_recw_out_max :
-  assert property (rec_out_q <= WR_MAX_C);
-  a_dbsv_out_max :
-  assert property (sv_out_q <= WR_MAX_C);
 
   // Restore reads: read beats only for requested reads, accepted only during a restore;
   // requests only during a restore

@@ -12,6 +12,7 @@ bind fv_mem_port fv_mem_chk #(
   .ID_W      (AXI_ID_W),
   .MAX_RD_OUT(MAX_RD_OUT),
   .MAX_WR_OUT(MAX_WR_OUT),
+  .ORD_DEPTH (ORD_DEPTH),
   .RSV_REC   (FV_WR_RSV_REC),
   .RSV_BS    (FV_WR_RSV_BS),
   .MERR_W    (FV_MERR_W),

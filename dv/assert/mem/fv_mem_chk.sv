@@ -3,7 +3,10 @@
 // Client rules (doc/interfaces.rst, memory-port client interface): request payload held until
 // ready, CLI equal to the port's client number, beat-aligned address, no 4 KB crossing; read
 // beats held until ready, exactly LEN + 1 beats per burst with r_last on the final one, in
-// request order; write beats held until ready, w_last on beat LEN; one b_valid per request.
+// request order; write beats held until ready, w_last on beat LEN; one b_valid per request; per
+// write client at most ORD_DEPTH + 1 bursts past their last beat without a response (the
+// response order queue, where a locally completed burst waits behind the AXI bursts before it)
+// and ORD_DEPTH + 3 requests without a response (with the two of the request skid buffer).
 // AXI side: payload held until ready on AR, AW and W, INCR bursts of the bus width, no 4 KB
 // crossing, at most MAX_RD_OUT reads and MAX_WR_OUT writes outstanding, RLAST after ARLEN + 1
 // beats per ID. Core side: write slots within their pools, the owner of the data phase one-hot.
@@ -18,6 +21,7 @@ module fv_mem_chk #(
   parameter int              ID_W       = 4,
   parameter int              MAX_RD_OUT = 32,
   parameter int              MAX_WR_OUT = 16,
+  parameter int              ORD_DEPTH  = 16,
   parameter int              RSV_REC    = 4,
   parameter int              RSV_BS     = 4,
   parameter int              MERR_W     = 54,
@@ -187,6 +191,7 @@ module fv_mem_chk #(
     end
     if (WR_MASK[i]) begin : g_wr
       int wr_pend;  // accepted writes without response
+      int wr_cmpl;  // writes past their last beat without response
       a_aw_known :
       assert property (!$isunknown({aw_valid[i], aw_ready[i], b_valid[i]}));
       a_aw_hold :
@@ -205,9 +210,22 @@ module fv_mem_chk #(
       assert property (w_ready[i] |-> wr_busy && wr_owner[i]);
       a_b_expected :
       assert property (b_valid[i] |-> wr_pend > 0);
+      // The order queue holds ORD_DEPTH + 1 bursts; b_valid is registered one cycle after the
+      // burst leaves the queue, and a grant needs room for the burst, so the bursts of the
+      // queue, the one answered in the cycle before and the one in its data phase together stay
+      // within ORD_DEPTH + 1; at most two more requests wait in the skid buffer.
+      a_wr_oq_max :
+      assert property (wr_cmpl <= ORD_DEPTH + 1);
+      a_wr_out_max :
+      assert property (wr_pend <= ORD_DEPTH + 3);
       always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) wr_pend = 0;
-        else wr_pend = wr_pend + int'(aw_valid[i] && aw_ready[i]) - int'(b_valid[i]);
+        if (!rst_n) begin
+          wr_pend = 0;
+          wr_cmpl = 0;
+        end else begin
+          wr_pend = wr_pend + int'(aw_valid[i] && aw_ready[i]) - int'(b_valid[i]);
+          wr_cmpl = wr_cmpl + int'(w_valid[i] && w_ready[i] && w_last[i]) - int'(b_valid[i]);
+        end
       end
     end else begin : g_no_wr
       a_no_w :
