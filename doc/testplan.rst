@@ -513,6 +513,16 @@ its output must equal the reconstruction read back from memory.
        ``fv_venc_enc_ipb_mix_multicam``, ``fv_venc_enc_ipb_mix_sensor``
      - cmd
      - registered
+   * - B frames whose L0 and L1 name one picture: an IDR frame (POC 0), then B frames with
+       POC 2, 4 and 6 whose descriptors name the IDR frame's buffers in both lists, 64x48,
+       moving texture
+     - luma edge segments between an L0-only and an L1-only block of the one picture with MVs
+       less than 4 quarter samples apart and no coefficients (bS 0; counted from the model's
+       MB data, printed, at least one), and between two bi-predicted blocks (printed);
+       reconstruction against the model and ffmpeg's decode
+     - ``fv_venc_enc_dbf_pic_multicam``, ``fv_venc_enc_dbf_pic_sensor``
+     - cmd
+     - registered
    * - Preemption of a best-effort channel with a full bitstream ring (race)
      - switch points at group boundaries; context save and restore; ring full during the switch
      - ``fv_venc_preempt_ring_full_multicam``

@@ -85,6 +85,7 @@ dv/tests/fv_venc_enc_wrap_test.sv
 dv/tests/fv_venc_enc_dbf_test.sv
 dv/tests/fv_venc_enc_qp_test.sv
 dv/tests/fv_venc_enc_ipb_test.sv
+dv/tests/fv_venc_enc_dbf_pic_test.sv
 dv/tests/fv_venc_enc_i16_test.sv
 dv/tests/fv_venc_enc_perf_test.sv
 dv/tests/fv_venc_enc_ring_full_test.sv

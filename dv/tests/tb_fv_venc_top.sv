@@ -11,7 +11,7 @@
 // FV_TB_ENC (file lists dv/tests/fv_venc_enc_<config>.f, which add the reference model and the
 // environment package) it also runs the encoding tests: +fv_test=<ipp|src_nv12|src_i420|crop|
 // slice_row|slice_group|slice_frame|pan|axi_random|ring_wrap_ep|ring_full|dbf_idc|qp|ipb|
-// ipb_mix|i16|perf|bus_error|abort|abort_recw|rc|regul|axi_limits|soft_rst>.
+// ipb_mix|dbf_pic|i16|perf|bus_error|abort|abort_recw|rc|regul|axi_limits|soft_rst>.
 // For perf, three probes report to the test (fv_venc_enc_perf_test): each MB's coarse-search
 // entry (the src_ime_mb handshake inside fv_venc_pipe), nal's slice-done records (nal_sch_sdn,
 // ABT = 0) and the APB-domain event records that set CH_INT_STATUS.SLICE_DONE (at the next PCLK
@@ -277,6 +277,7 @@ module tb_fv_venc_top;
     fv_venc_enc_dbf_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)       dbf_test;
     fv_venc_enc_qp_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)        qp_test;
     fv_venc_enc_ipb_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)       ipb_test;
+    fv_venc_enc_dbf_pic_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)   dbf_pic_test;
     fv_venc_enc_i16_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)       i16_test;
     fv_venc_enc_bus_error_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) bus_error_test;
     fv_venc_enc_abort_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)     abort_test;
@@ -336,6 +337,10 @@ module tb_fv_venc_top;
       "ipb", "ipb_mix": begin
         ipb_test = new(vif, axi, apb, cfg, name, which == "ipb_mix");
         enc_test = ipb_test;
+      end
+      "dbf_pic": begin
+        dbf_pic_test = new(vif, axi, apb, cfg, name);
+        enc_test     = dbf_pic_test;
       end
       "i16": begin
         i16_test = new(vif, axi, apb, cfg, name);
