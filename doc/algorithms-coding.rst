@@ -885,9 +885,11 @@ Sequence parameter set (clause 7.3.2.1.1)
      - 4
    * - max_num_ref_frames
      - ue(v)
-     - 2: a B frame's list 0 and list 1 hold the past and the future reference frame, so the
-       decoded picture buffer keeps two reference frames; P frames still refer to the most
-       recent one only (num_ref_idx_l0_active_minus1 0)
+     - 2: a B frame's list 0 and list 1 hold one reference frame each, so the decoded picture
+       buffer keeps up to two reference frames; L0 and L1 may name the same picture (the only
+       reference frame after an IDR frame, doc/formats.rst, descriptor layout), and bS then
+       compares pictures (`Deblocking`_); P frames still refer to the most recent one only
+       (num_ref_idx_l0_active_minus1 0)
    * - gaps_in_frame_num_value_allowed_flag
      - u(1)
      - 0
@@ -1222,8 +1224,27 @@ The standard's process (clause 8.7), with these inputs and choices:
   of MVs, or, for the same pictures, an MV component differs by 4 or more in quarter luma samples
   (vertical as well as horizontal), with the standard's pairing rules for two MVs per block; else 0.
   Mixed edges in this project: P_Skip and B_Skip MBs are inter with their derived motion; a
-  converted carrier MB has total_coeff 0 in every luma block; an L0-only block beside an L1-only
-  block uses different pictures (bS 1); the colocated picture is irrelevant to bS.
+  converted carrier MB has total_coeff 0 in every luma block; the colocated picture is irrelevant
+  to bS.
+- Reference pictures in bS are compared as pictures, not as lists (clause 8.7.2.1 and its first
+  note: whether a prediction uses list 0 or list 1 does not matter). Each list holds one picture
+  (reference index 0), and L0 and L1 may name the same picture: they are one picture exactly when
+  the descriptor's L0_Y equals L1_Y (doc/formats.rst, descriptor layout; the frame-parameter field
+  SAMEREF). With predFlagL0/L1 of each block, "far(a, b)" meaning that a component of MVs a and b
+  differs by 4 or more quarter samples, and the same intra and coefficient rules first, bS 1 or 0
+  of two inter blocks p and q is:
+
+  - L0 and L1 two pictures (SAMEREF 0): bS 1 when the flags differ (an L0-only block beside an
+    L1-only block, or a one-list block beside a bi-predicted one, uses different pictures);
+    otherwise MVs pair by list: L0-only blocks far(L0p, L0q), L1-only blocks far(L1p, L1q),
+    bi-predicted blocks far(L0p, L0q) or far(L1p, L1q).
+  - L0 and L1 one picture (SAMEREF 1): every inter block refers to that one picture, with one MV
+    (L0-only or L1-only) or two (bi-predicted). bS 1 when the numbers of MVs differ. Two one-MV
+    blocks compare their MVs whatever their lists: far(MVp, MVq), where MVp is L0p or L1p by
+    p's flag (so an L0-only block beside an L1-only block is far(L0p, L1q)). Two bi-predicted
+    blocks, all four MVs on one picture, take the standard's rule for two MVs of the same
+    picture: bS 1 only when both (far(L0p, L0q) or far(L1p, L1q)) and (far(L0p, L1q) or
+    far(L1p, L0q)) hold.
 - qPp, qPq: the QPY of each MB (`Who writes mb_qp_delta, and its value`_), 0 for an I_PCM MB;
   chroma uses the QPc of each side's QPY with chroma_qp_index_offset (clause 8.7.2.2, 8.5.8).
 - filterOffsetA = slice_alpha_c0_offset_div2 << 1, filterOffsetB = slice_beta_offset_div2 << 1 from

@@ -443,6 +443,11 @@ the fields they need at MB entry.
      - FV_MEM_ADDR_W each
      - reference tile bases, [0] L0, [1] L1
      - rfc (luma), mc (chroma)
+   * - SAMEREF
+     - 1
+     - 1: a B frame whose L0 and L1 are one picture (descriptor L0_Y = L1_Y, doc/formats.rst,
+       descriptor layout); 0 for I and P frames and for B frames with L0_Y != L1_Y
+     - dbf
    * - COLW, COLR
      - FV_MEM_ADDR_W each
      - colocated data write base (I, P) and read base (B: the L1 reference's data)

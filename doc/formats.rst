@@ -93,6 +93,15 @@ Offset  Name           Content
 Addresses of buffers a frame does not use (L0 for I frames, L1 for I and P frames, SRC_CR for
 NV12, REC_COL for B frames) are ignored.
 
+A B frame's L0 and L1 may name the same picture (after an IDR frame that is alone in the decoded
+picture buffer both lists hold it). Hardware takes L0 and L1 as one picture exactly when L0_Y =
+L1_Y; software then sets L0_C = L1_C to that picture's chroma buffer (not checked), and L1_COL is
+its colocated data. Two different L0_Y and L1_Y buffers are two pictures, whatever they hold. The
+command processor decides this at frame start (frame-parameter field SAMEREF, doc/architecture.rst)
+and the deblocking filter's boundary strength then compares pictures, not lists
+(doc/algorithms-coding.rst, Deblocking). Prediction, motion-vector prediction and direct mode
+work by list as the standard defines them and do not use it.
+
 CTRL word
 ~~~~~~~~~
 

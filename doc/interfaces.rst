@@ -181,6 +181,12 @@ command, group-start event or row QP request. A unit selects an entry with the t
 it works on (a 4:1 multiplexer) and may register the fields it needs at MB entry. Fields and
 readers: doc/architecture.rst, frame-parameter table.
 
+SAMEREF (FV_FTB_SAMEREF, 1 bit, the last field of FV_FTB) tells the units that a B frame's L0
+and L1 are one picture. sch sets it at run start as (TYPE = B) and (L0_Y = L1_Y), the 32-bit
+descriptor words compared (doc/formats.rst, descriptor layout); a resumed run re-reads the
+descriptor and gets the same value. dbf reads it for the boundary strength
+(doc/algorithms-coding.rst, Deblocking); no other unit depends on it.
+
 MB command (MB sequencer to src, rfc and nbr)
 ---------------------------------------------
 
