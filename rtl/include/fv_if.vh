@@ -266,7 +266,9 @@ localparam integer FV_FTB_STABN_W = 16;                     // slice table entri
 localparam integer FV_FTB_STABN_LSB = FV_FTB_STAB_LSB + FV_FTB_STAB_W;
 localparam integer FV_FTB_DIDX_W = 16;                      // ring index of the descriptor
 localparam integer FV_FTB_DIDX_LSB = FV_FTB_STABN_LSB + FV_FTB_STABN_W;
-localparam integer FV_FTB_W = FV_FTB_DIDX_LSB + FV_FTB_DIDX_W;
+localparam integer FV_FTB_SAMEREF_W = 1;  // B frame whose L0 and L1 are one picture (L0_Y = L1_Y)
+localparam integer FV_FTB_SAMEREF_LSB = FV_FTB_DIDX_LSB + FV_FTB_DIDX_W;
+localparam integer FV_FTB_W = FV_FTB_SAMEREF_LSB + FV_FTB_SAMEREF_W;
 
 // memory-port read or write request (FV_MRQ)
 localparam integer FV_MRQ_ADDR_W = FV_MEM_ADDR_W;           // byte address, beat aligned

@@ -456,6 +456,9 @@ module fv_sch_start #(
     ent[FV_FTB_STAB_LSB +: FV_FTB_STAB_W] = {dw_q[(FV_DSC_STAB_OFS/4)*32 +: 32], 8'd0};
     ent[FV_FTB_STABN_LSB +: FV_FTB_STABN_W] = dw_q[(FV_DSC_STAB_N_OFS/4)*32 +: 16];
     ent[FV_FTB_DIDX_LSB +: FV_FTB_DIDX_W] = sch_stat_tail_v[ch_q];
+    // L0 and L1 are one picture when their luma buffers are one (resumed runs re-read it)
+    ent[FV_FTB_SAMEREF_LSB] = (d_type == FV_DSC_TYPE_B[1:0]) && (dw_q[12*32 +: 32] ==
+                                                                dw_q[16*32 +: 32]);
   end
 
   always @(posedge clk) begin

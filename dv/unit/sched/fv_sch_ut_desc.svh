@@ -77,6 +77,11 @@ class fv_sch_ut_desc;
     y_stride   = 16 * ((crop_x + crop_w + 15) / 16 + $urandom_range(0, 3));
     c_stride   = 16 * $urandom_range(1, 300);
     foreach (adr[i]) adr[i] = $urandom();
+    // a quarter of the descriptors name one picture in both lists (L1_Y, L1_C = L0_Y, L0_C)
+    if ((adr[7] & 3) == 0) begin
+      adr[7] = adr[4];
+      adr[8] = adr[5];
+    end
     deadline = 0;
   endfunction
 

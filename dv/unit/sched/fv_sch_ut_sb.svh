@@ -219,6 +219,8 @@ class fv_sch_ut_sb;
     cmp("RUNR", ftab_fld(t, FV_FTB_RUNR_LSB, 1), k != 0, ctx);
     cmp("RUNY0", ftab_fld(t, FV_FTB_RUNY0_LSB, FV_FTB_RUNY0_W), fr.mb[k].y, ctx);
     cmp("FME", ftab_fld(t, FV_FTB_FME_LSB, 1), vif.reg_fme_en, ctx);
+    cmp("SAMEREF", ftab_fld(t, FV_FTB_SAMEREF_LSB, 1),
+        (fr.ft == FV_FTYPE_B) && (d.adr[4] == d.adr[7]), ctx);
   endfunction
 
   // ---- MB command streams ------------------------------------------------------------------
