@@ -249,6 +249,7 @@ module fv_dbf #(
   wire [         3:0] dbf_boff;
   wire [         4:0] dbf_cqpo;
   wire [ FV_CH_W-1:0] dbf_ch;
+  wire                dbf_sameref;
   wire                dbf_xz;
   wire                dbf_rowl;
   wire                dbf_fl;
@@ -312,6 +313,7 @@ module fv_dbf #(
     .dbf_boff    (dbf_boff),
     .dbf_cqpo    (dbf_cqpo),
     .dbf_ch      (dbf_ch),
+    .dbf_sameref (dbf_sameref),
     .dbf_xz      (dbf_xz),
     .dbf_rowl    (dbf_rowl),
     .dbf_fl      (dbf_fl),
@@ -448,6 +450,7 @@ module fv_dbf #(
     .dbk_mot_cur     (dbf_mot),
     .dbk_mot_left    (dbf_linfo_q[126:11]),
     .dbk_mot_top     (dbf_tinfo_q[126:11]),
+    .dbk_sameref     (dbf_sameref),
     .dbk_start       (dbf_fstart),
     .dbk_busy        (dbf_fbusy),
     .dbk_done        (dbf_fdone),

@@ -46,6 +46,7 @@ module fv_dbf_filt (
   input  wire [4*58-1:0] dbk_mot_cur,       // motion record of quadrant q at [58q +: 58]
   input  wire [2*58-1:0] dbk_mot_left,      // left MB quadrants 1 (slot 0) and 3 (slot 1)
   input  wire [2*58-1:0] dbk_mot_top,       // top MB quadrants 2 (slot 0) and 3 (slot 1)
+  input  wire            dbk_sameref,       // the frame's L0 and L1 are one picture
   // Control
   input  wire            dbk_start,         // pulse: filter the loaded MB
   output wire            dbk_busy,          // filtering in progress
@@ -233,6 +234,7 @@ module fv_dbf_filt (
   fv_dbf_bs u_bs (
     .dbb_en     (dbk_bs_en),
     .dbb_mb_edge(dbk_mbe),
+    .dbb_sameref(dbk_sameref),
     .dbb_intra_p(dbk_intra_p),
     .dbb_nz_p   (dbk_nz_p),
     .dbb_mot_p  (dbk_mot_p),

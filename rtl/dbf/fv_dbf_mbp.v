@@ -62,6 +62,7 @@ module fv_dbf_mbp #(
   dbf_boff,
   dbf_cqpo,
   dbf_ch,
+  dbf_sameref,
   // Edge flags and decisions
   dbf_xz,
   dbf_rowl,
@@ -137,6 +138,7 @@ module fv_dbf_mbp #(
   output wire [3:0] dbf_boff;  // slice_beta_offset_div2
   output wire [4:0] dbf_cqpo;  // chroma_qp_index_offset
   output wire [FV_CH_W-1:0] dbf_ch;  // channel
+  output wire dbf_sameref;  // L0 and L1 are one picture (B frames)
   // Edge flags and decisions
   output wire dbf_xz;  // MB column 0
   output wire dbf_rowl;  // last MB column
@@ -239,10 +241,11 @@ module fv_dbf_mbp #(
   assign dbf_cqpo = dbf_ftb_q[FV_FTB_CQPO_LSB+:5];
   wire [FV_SLH_W-1:0] dbf_slh = dbf_ftb_q[FV_FTB_SLH_LSB+:FV_SLH_W];
   wire                dbf_runr = dbf_ftb_q[FV_FTB_RUNR_LSB];
-  assign dbf_ch = dbf_ftb_q[FV_FTB_CH_LSB+:FV_CH_W];
+  assign dbf_ch      = dbf_ftb_q[FV_FTB_CH_LSB+:FV_CH_W];
+  assign dbf_sameref = dbf_ftb_q[FV_FTB_SAMEREF_LSB];
 
   // ---------------------------------------------------------------- edge flags
-  assign dbf_xz = (dbf_x == {XW{1'b0}});
+  assign dbf_xz      = (dbf_x == {XW{1'b0}});
   wire dbf_yz = (dbf_y == {YW{1'b0}});
   assign dbf_rowl = (dbf_x == dbf_wm1);
   assign dbf_fl   = !dbf_xz && (dbf_didc != 2'd1);

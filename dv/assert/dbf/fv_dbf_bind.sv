@@ -1,4 +1,5 @@
-// fv_dbf_bind: binds the dbf checker to every fv_dbf instance.
+// fv_dbf_bind: binds the dbf checker to every fv_dbf instance (the boundary-strength inputs
+// through hierarchical references into its filter).
 bind fv_dbf fv_dbf_chk #(
   .TDH_W   (FV_TDH_W),
   .MRQ_W   (FV_MRQ_W),
@@ -53,5 +54,16 @@ bind fv_dbf fv_dbf_chk #(
   .dbsv_w_last     (dbsv_mem_w_last),
   .dbsv_b_valid    (mem_dbsv_b_valid),
   .done_valid      (dbf_sch_done_valid),
-  .done_tag        (dbf_sch_done_tag)
+  .done_tag        (dbf_sch_done_tag),
+  .bs_step         (u_filt.dbk_iss && !u_filt.dbk_chr),
+  .bs_en           (u_filt.u_bs.dbb_en),
+  .bs_mb_edge      (u_filt.u_bs.dbb_mb_edge),
+  .bs_sameref      (u_filt.u_bs.dbb_sameref),
+  .bs_intra_p      (u_filt.u_bs.dbb_intra_p),
+  .bs_nz_p         (u_filt.u_bs.dbb_nz_p),
+  .bs_mot_p        (u_filt.u_bs.dbb_mot_p),
+  .bs_intra_q      (u_filt.u_bs.dbb_intra_q),
+  .bs_nz_q         (u_filt.u_bs.dbb_nz_q),
+  .bs_mot_q        (u_filt.u_bs.dbb_mot_q),
+  .bs_val          (u_filt.u_bs.dbb_bs)
 );

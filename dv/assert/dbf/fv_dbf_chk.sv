@@ -2,8 +2,10 @@
 // reads and releases), the RECW and DBSV memory-port client streams (request and beat
 // stability, beats after their request, beat count and last flag, responses only for
 // outstanding writes, read beats only for requested reads and only during a restore), the
-// write-queue and job-queue pushes (only with room), the filter start, the state range and the
-// run-done event (only for a tag whose run end has been taken) (doc/interfaces.rst, Stage
+// write-queue and job-queue pushes (only with room), the filter start, the state range, the
+// run-done event (only for a tag whose run end has been taken) and the boundary strength of
+// every luma segment (the rule of doc/algorithms-coding.rst, Deblocking, written as a
+// comparison of picture sets: pictures used and number of MVs) (doc/interfaces.rst, Stage
 // handoff, Memory-port client interface, Abort, status and frame done; doc/dbf.rst).
 module fv_dbf_chk #(
   parameter int TDH_W    = 8,    // FV_TDH_W
@@ -64,7 +66,19 @@ module fv_dbf_chk #(
   input logic              dbsv_b_valid,
   // run done
   input logic              done_valid,
-  input logic [ TAG_W-1:0] done_tag
+  input logic [ TAG_W-1:0] done_tag,
+  // boundary strength of a luma step (internal signals of fv_dbf_filt and fv_dbf_bs)
+  input logic              bs_step,           // a luma step stores its bS this cycle
+  input logic              bs_en,
+  input logic              bs_mb_edge,
+  input logic              bs_sameref,
+  input logic              bs_intra_p,
+  input logic              bs_nz_p,
+  input logic [      57:0] bs_mot_p,
+  input logic              bs_intra_q,
+  input logic              bs_nz_q,
+  input logic [      57:0] bs_mot_q,
+  input logic [       2:0] bs_val
 );
 
   localparam int CNT_W = $clog2(WR_MAX + 2);
@@ -263,5 +277,67 @@ module fv_dbf_chk #(
   // Run done: only for a tag whose run end was taken
   a_done_armed :
   assert property (done_valid |-> armed_q[done_tag]);
+
+  // Boundary strength. Picture of list 0 is 0; of list 1 is 0 when the frame's two lists are
+  // one picture, else 1. A block's prediction uses the set of pictures of its used lists with
+  // one MV per used list. bS 1 when the sets or the MV counts differ; with one MV each when
+  // the MVs are 4 or more apart; with two MVs of two pictures when the MVs of the same
+  // picture are; with two MVs of one picture when both pairings have such a pair.
+  function automatic bit mv_far(logic [27:0] a, logic [27:0] b);
+    int ax = 32'($signed(a[13:0]));
+    int ay = 32'($signed(a[27:14]));
+    int bx = 32'($signed(b[13:0]));
+    int by = 32'($signed(b[27:14]));
+    return (ax - bx >= 4) || (bx - ax >= 4) || (ay - by >= 4) || (by - ay >= 4);
+  endfunction
+
+  function automatic logic [2:0] bs_ref(bit en, bit mbe, bit same, bit ip, bit np, logic [57:0] mp,
+                                        bit iq, bit nq, logic [57:0] mq);
+    int          pic1 = same ? 0 : 1;
+    int          cp = int'(mp[0]) + int'(mp[1]);
+    int          cq = int'(mq[0]) + int'(mq[1]);
+    logic [27:0] vp                             [2];
+    logic [27:0] vq                             [2];
+    int          pp                             [2];
+    int          pq                             [2];
+    int          n;
+    bit          straight;
+    bit          crossed;
+    if (!en) return 3'd0;
+    if (ip || iq) return mbe ? 3'd4 : 3'd3;
+    if (np || nq) return 3'd2;
+    if (cp != cq) return 3'd1;
+    // the used lists' pictures and MVs, in list order
+    n = 0;
+    for (int l = 0; l < 2; l++) begin
+      if (mp[l]) begin
+        pp[n] = l == 0 ? 0 : pic1;
+        vp[n] = mp[28*l+2+:28];
+        n++;
+      end
+    end
+    n = 0;
+    for (int l = 0; l < 2; l++) begin
+      if (mq[l]) begin
+        pq[n] = l == 0 ? 0 : pic1;
+        vq[n] = mq[28*l+2+:28];
+        n++;
+      end
+    end
+    if (cp == 1) return 3'((pp[0] != pq[0]) || mv_far(vp[0], vq[0]));
+    if (!((pp[0] == pq[0] && pp[1] == pq[1]) || (pp[0] == pq[1] && pp[1] == pq[0]))) return 3'd1;
+    if (pp[0] != pp[1]) begin
+      if (pp[0] == pq[0]) return 3'(mv_far(vp[0], vq[0]) || mv_far(vp[1], vq[1]));
+      return 3'(mv_far(vp[0], vq[1]) || mv_far(vp[1], vq[0]));
+    end
+    straight = mv_far(vp[0], vq[0]) || mv_far(vp[1], vq[1]);
+    crossed  = mv_far(vp[0], vq[1]) || mv_far(vp[1], vq[0]);
+    return 3'(straight && crossed);
+  endfunction
+
+  a_bs_rule :
+  assert property (bs_step |-> bs_val == bs_ref(
+    bs_en, bs_mb_edge, bs_sameref, bs_intra_p, bs_nz_p, bs_mot_p, bs_intra_q, bs_nz_q, bs_mot_q
+  ));
 
 endmodule

@@ -1,6 +1,6 @@
 // fv_dbf_frm: one frame of the deblocking test: its parameters (size, type, slice height,
 // disable_deblocking_filter_idc, alpha and beta offsets, chroma_qp_index_offset, tile and
-// save-area bases), its MBs in the coding order of doc/algorithms-coding.rst (coding order:
+// save-area bases; for B frames whether L0 and L1 are one picture, SAMEREF), its MBs in the coding order of doc/algorithms-coding.rst (coding order:
 // groups of four rows, in the wavefront of the configuration's skew, or with the rows of a
 // group one after another when the configuration codes rows in turn) with the MB header
 // flags, its runs (split at group boundaries, where the slice height allows a switch), and
@@ -18,6 +18,7 @@ class fv_dbf_frm;
   int        beta;
   int        cqpo;
   int        slh;
+  bit        sameref;  // B frame whose L0 and L1 are one picture
   longint    recy;
   longint    recc;
   longint    dbsv;
@@ -54,6 +55,7 @@ class fv_dbf_frm;
   endfunction
 
   local function void fill_kind(fv_dbf_mbx m, int usage, int bmx[2], int bmy[2]);
+    bit swap;
     int r = $urandom_range(0, 99);
     case (ft)
       0: m.mbk = r < 45 ? int'(FV_MBK_I4) : r < 92 ? int'(FV_MBK_I16) : int'(FV_MBK_IPCM);
@@ -73,13 +75,17 @@ class fv_dbf_frm;
       // List use of the quadrant: 0 L0, 1 L1, 2 both; the same for the whole MB or per quadrant
       int u = ft == 1 ? 0 : usage >= 0 ? usage : $urandom_range(0, 2);
       if (m.is_intra()) continue;
+      // With one picture in both lists, a bi-predicted quadrant may carry the base MVs of the
+      // two lists crossed, so that pairing by list and by picture differ
+      swap = sameref && u == 2 && $urandom_range(0, 1) != 0;
       for (int l = 0; l < 2; l++) begin
         int d = $urandom_range(0, 99);
+        int lb = swap ? 1 - l : l;
         if (!(u == 2 || u == l)) continue;
         m.ref_idx[2*q+l] = 0;
-        m.mvx[2*q+l] = bmx[l] +
+        m.mvx[2*q+l] = bmx[lb] +
           (d < 55 ? 0 : d < 80 ? $urandom_range(0, 8) - 4 : $urandom_range(0, 128) - 64);
-        m.mvy[2*q+l] = bmy[l] +
+        m.mvy[2*q+l] = bmy[lb] +
           (d < 55 ? 0 : d < 80 ? $urandom_range(0, 8) - 4 : $urandom_range(0, 128) - 64);
       end
     end
@@ -144,6 +150,15 @@ class fv_dbf_frm;
     for (int l = 0; l < 2; l++) begin
       bmx[l] = $urandom_range(0, 2048) - 1024;
       bmy[l] = $urandom_range(0, 1024) - 512;
+    end
+    // Half of the B frames have one picture in both lists (descriptor L0_Y = L1_Y), with the
+    // lists' base MVs equal (a quarter of them), 3 apart (a quarter) or 16 apart, so that an
+    // L0-only block meets an L1-only block with near and far MVs
+    sameref = ft == 2 && $urandom_range(0, 1) != 0;
+    if (sameref) begin
+      int d = $urandom_range(0, 3);
+      bmx[1] = bmx[0] + (d == 0 ? 0 : d == 1 ? 3 : 16);
+      bmy[1] = bmy[0] + (d >= 2 ? $urandom_range(0, 1) * 16 : 0);
     end
     for (int y = 0; y < h; y++) begin
       // QPs over the whole range, mostly where the filter acts
@@ -244,9 +259,11 @@ class fv_dbf_frm;
           int x4 = fv_dbf_mbx::blk_x4(b);
           int y4 = fv_dbf_mbx::blk_y4(b);
           int q = 2 * (y4 / 2) + x4 / 2;
-          // One reference picture per list: list l's picture is picture l
+          // One reference picture per list: L0's is picture 0, L1's picture 1, or picture 0
+          // when the frame's two lists are one picture
           dbfut_blk(id_k, x, y, x4, y4, int'(m.nz[b]), m.ref_idx[2*q] >= 0 ? 0 : -1, m.mvx[2*q],
-                    m.mvy[2*q], m.ref_idx[2*q+1] >= 0 ? 1 : -1, m.mvx[2*q+1], m.mvy[2*q+1]);
+                    m.mvy[2*q], m.ref_idx[2*q+1] >= 0 ? (sameref ? 0 : 1) : -1, m.mvx[2*q+1],
+                    m.mvy[2*q+1]);
         end
         for (int j = 0; j < 16; j++) begin
           for (int i = 0; i < 16; i++) dbfut_px(id_k, 0, 16 * x + i, 16 * y + j, m.y[j][i]);
@@ -378,6 +395,7 @@ class fv_dbf_frm;
     e[FV_FTB_CQPO_LSB+:FV_FTB_CQPO_W]     = FV_FTB_CQPO_W'(cqpo);
     e[FV_FTB_RUNR_LSB+:FV_FTB_RUNR_W]     = FV_FTB_RUNR_W'(k > 0);
     e[FV_FTB_RUNY0_LSB+:FV_FTB_RUNY0_W]   = FV_FTB_RUNY0_W'(4 * run_g0[k]);
+    e[FV_FTB_SAMEREF_LSB]                 = sameref;
     return e;
   endfunction
 endclass

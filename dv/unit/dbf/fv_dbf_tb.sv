@@ -9,6 +9,11 @@
 // resumed run restores the saved state when idc is 0). Tiles against the reference model's
 // deblocked frame over DPI-C, save records against the model's frame cut after the run's last
 // row; every boundary strength 0..4 at least 100 times in the stimulus (the model's count);
+// B frames whose two lists are one picture (frame-parameter field SAMEREF; the model is given
+// one picture for both lists), with at least 40 motion-decided segments each of an L0-only
+// block beside an L1-only block at bS 0 and at bS 1, and of two bi-predicted blocks whose MVs
+// are near only when paired across the lists (bS 0 by the rule for two MVs of one picture),
+// and of other bi-predicted pairs at bS 1;
 // random back-pressure and response latency on RECW and DBSV; one reset in the middle of
 // traffic; cycle watchdog. Then a throughput phase (no gaps, no back-pressure, one-cycle
 // responses, 8 x 8 frames): cycles per MB between header transfers, against the 200-cycle
@@ -130,7 +135,8 @@ module fv_dbf_tb;
     int     k1;
     real    cpm;
     longint dmax;
-    int     bs_n [5];
+    int     bs_n  [5];
+    int     same_n[3] [2];
     fv_ut_report::set_name("fv_dbf");
     $display("fv_dbf: configuration with a %0d-bit memory port, group skew %0d, rows in turn %0d",
              CFG_AXI_DATA_W, CFG_GROUP_SKEW, CFG_ROWS_IN_TURN);
@@ -167,6 +173,14 @@ module fv_dbf_tb;
       if (bs_n[v] < 100)
         fv_ut_report::fail($sformatf("only %0d edge segments with bS %0d", bs_n[v], v));
     end
+    // Segments with one picture in both lists, decided by motion
+    for (int k = 0; k < 3; k++) for (int v = 0; v < 2; v++) same_n[k][v] = dbfut_same_count(k, v);
+    $display($sformatf({"fv_dbf: one picture in both lists, segments by bS 0 / 1: L0-only ",
+                        "beside L1-only %0d / %0d, bi-predicted near only across the lists ",
+                        "%0d / %0d, other bi-predicted %0d / %0d"}, same_n[0][0], same_n[0][1],
+                         same_n[1][0], same_n[1][1], same_n[2][0], same_n[2][1]));
+    if (same_n[0][0] < 40 || same_n[0][1] < 40 || same_n[1][0] < 40 || same_n[2][1] < 40)
+      fv_ut_report::fail("too few segments with one picture in both lists");
     // Enough frames of every idc, filtering that changes at least 5 % of the bytes, saves and
     // restores
     if (sb.n_frames < 20 || sb.n_changed < sb.n_bytes / 20 || sb.n_saves == 0 ||

@@ -4,8 +4,10 @@
 // several frames can be in flight in the test. Only int scalars cross the boundary: create
 // the frame, set the unfiltered samples, the per-MB data and the slice parameters, run, read
 // the filtered samples one by one. The boundary strengths of the frames are counted (from the
-// model's boundary_strength), so that the test can show that every bS value occurs.
+// model's boundary_strength), so that the test can show that every bS value occurs, and so are
+// the motion-decided segments whose blocks use one picture through both lists.
 #include <cstdio>
+#include <cstdlib>
 #include <map>
 #include <stdexcept>
 #include <vector>
@@ -26,6 +28,33 @@ struct DbfFrame {
 
 std::map<int, DbfFrame> g_frames;
 long g_bs[5] = {};  // boundary strengths of the luma edge segments of the counted frames
+// Motion-decided segments (both blocks inter, no coefficients) with one picture in both lists:
+// [0][bS] one MV each from different lists; [1][bS] two MVs each, pairing by list far and
+// crossed pairing near; [2][bS] two MVs each, other MVs
+long g_same[3][2] = {};
+
+bool mv_far(const fvm::Mv& a, const fvm::Mv& b) {
+  return std::abs(a.x - b.x) >= 4 || std::abs(a.y - b.y) >= 4;
+}
+
+// Classifies a segment for g_same (-1: not counted)
+int same_kind(const fvm::DbfMbInfo& p, int bp, const fvm::DbfMbInfo& q, int bq) {
+  if (p.intra || q.intra || ((p.nz >> bp) & 1) || ((q.nz >> bq) & 1)) return -1;
+  int p0 = p.ref_pic[0][bp];
+  int p1 = p.ref_pic[1][bp];
+  int q0 = q.ref_pic[0][bq];
+  int q1 = q.ref_pic[1][bq];
+  if ((p0 >= 0) != (p1 >= 0) && (q0 >= 0) != (q1 >= 0)) {
+    // one MV each: counted when the lists differ and the picture is the same
+    if ((p0 >= 0) == (q0 >= 0)) return -1;
+    return (p0 >= 0 ? p0 : p1) == (q0 >= 0 ? q0 : q1) ? 0 : -1;
+  }
+  if (p0 < 0 || p1 < 0 || q0 < 0 || q1 < 0) return -1;
+  if (p0 != p1 || q0 != q1 || p0 != q0) return -1;
+  bool straight = mv_far(p.mv[0][bp], q.mv[0][bq]) || mv_far(p.mv[1][bp], q.mv[1][bq]);
+  bool crossed = mv_far(p.mv[0][bp], q.mv[1][bq]) || mv_far(p.mv[1][bp], q.mv[0][bq]);
+  return (straight && !crossed) ? 1 : 2;
+}
 
 fvm::Plane* plane_of(DbfFrame& f, int plane) {
   return plane == 0 ? &f.frame.y : (plane == 1 ? &f.frame.cb : &f.frame.cr);
@@ -50,6 +79,8 @@ void count_bs(const DbfFrame& f) {
             else bp = e == 0 ? k + 12 : k + 4 * (e - 1);
             int bs = fvm::boundary_strength(p, bp, q, bq, e == 0);
             if (bs >= 0 && bs <= 4) ++g_bs[bs];
+            int sk = same_kind(p, bp, q, bq);
+            if (sk >= 0 && bs <= 1) ++g_same[sk][bs];
           }
         }
       }
@@ -134,5 +165,10 @@ int dbfut_get(int id, int plane, int x, int y) {
 
 // Luma edge segments counted with boundary strength bs (0..4).
 int dbfut_bs_count(int bs) { return (bs >= 0 && bs <= 4) ? int(g_bs[bs]) : -1; }
+
+// Motion-decided segments with one picture in both lists, of kind k (0..2, g_same) and bS 0, 1.
+int dbfut_same_count(int k, int bs) {
+  return (k >= 0 && k <= 2 && bs >= 0 && bs <= 1) ? int(g_same[k][bs]) : -1;
+}
 
 }  // extern "C"

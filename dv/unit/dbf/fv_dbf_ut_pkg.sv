@@ -54,6 +54,10 @@ package fv_dbf_ut_pkg;
     int count
   );
   import "DPI-C" function int dbfut_bs_count(int bs);
+  import "DPI-C" function int dbfut_same_count(
+    int k,
+    int bs
+  );
   import "DPI-C" function int dbfut_get(
     int id,
     int plane,
