@@ -50,6 +50,11 @@ are not per-frame figures there.
   loses the pipeline drain at each frame boundary of a single channel.
 - sched: the context record is held as per-channel registers, not a RAM; SLICE_IDX, SEQ_OK,
   STG_RD and STG_SEQ are not held (they belong to nal and vlc).
+- sched: SAMEREF (L0 and L1 one picture) is decided on L0_Y = L1_Y alone; a B descriptor with
+  L0_Y = L1_Y and L0_C != L1_C is not refused (a software rule of doc/formats.rst), and two
+  different L0_Y and L1_Y buffers that hold copies of the decoder's one reference picture are
+  deblocked as two pictures, which differs from the decoder's picture where an L0-only block
+  meets an L1-only block.
 - refc: sensor-node B fills need 192 cycles per column with every tile row in the frame and
   memory streaming at full rate (``fv_rfc_sensor``; 176.7 on average over its B frame), 8 cycles
   under the 200-cycle stage budget; the 180 aimed at is below the 192 beat cycles of the six

@@ -358,10 +358,13 @@ The hardest units have testbenches of their own; expected values come from the r
      - cmd
      - registered
    * - Deblocking filter: boundary strength, edge order, idc 0, 1, 2, slice edges, tile writes
-       once per frame, save and restore of a preempted run, both group orders and port widths
+       once per frame, save and restore of a preempted run, both group orders and port widths;
+       B frames whose two lists are one picture (SAMEREF)
      - bS 0 to 4 (each at least 100 segments); idc 0, 1, 2; slices of a row, a group, the
        frame; runs interleaved and back to back; restore before the save's done event; reset
-       under traffic; cycles per MB against the stage budget
+       under traffic; cycles per MB against the stage budget; with one picture in both lists
+       an L0-only block beside an L1-only block at bS 0 and 1, bi-predicted blocks near only
+       when paired across the lists (at least 40 segments each)
      - ``fv_dbf``, ``fv_dbf_sensor``
      - cmd
      - registered
