@@ -232,6 +232,16 @@ Weaknesses
   three-channel parameters only.
 - Deblocking unit test: error responses (SLVERR, DECERR), aborted frames and frames wider than 6
   MBs or taller than 8 rows are not exercised.
+- B frames with one picture in both lists at the top level (``fv_venc_enc_dbf_pic_*``): the
+  content gives 6 (multi-camera) and 28 (sensor-node) segments between an L0-only and an
+  L1-only block of the one picture, but only 1 (sensor-node) and 0 (multi-camera) between two
+  bi-predicted blocks, so the rule for two MVs of the same picture is checked at the top level on
+  one segment; the deblocking unit tests cover it (doc/testplan.rst).
+- Outstanding writes per memory-port client (``fv_mem_chk`` a_wr_oq_max, a_wr_out_max): the
+  order-queue bound ORD_DEPTH + 1 is reached by RECW and STGW in
+  ``fv_venc_enc_abort_recw_sensor`` (a copy with the bound lowered by one fails there); the
+  request bound ORD_DEPTH + 3 is not reached by any test (dbf issues one burst at a time, peak
+  ORD_DEPTH + 2).
 - Source fetch: the latencies of doc/src.rst and the look-ahead of four MBs are not checked by
   its unit test.
 - Rate control: a resumed run's requests (FRM0 = 0 under a new tag) are specified in
