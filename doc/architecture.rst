@@ -358,6 +358,9 @@ What absorbs bursts:
 * memory latency of belt fills: the fill engine works ahead on the MB commands and the
   group-start event (look-ahead), limited only by leases;
 * memory latency of chroma reads: the stage 6a buffer, filled while the previous MB is in 6b;
+  for mode decision's skip test, md's chroma store, filled from the reads md issues at the next
+  MB's context response while the current MB is in F (doc/md.rst), and the CFETCH return buffer
+  sized for both users (doc/mem.rst);
 * data-dependent CAVLC time: the vlc input ping-pong buffer and its staging-write FIFO (the
   average meets 200 cycles; a single MB may take longer);
 * packing time: row staging in memory decouples nal completely from the pipeline; dispatch

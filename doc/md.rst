@@ -26,9 +26,11 @@ Structure
 md is two sub-stages in series, each holding one MB:
 
 - **F (candidates)**: takes the MB from fme, copies its source, sends the context query after
-  the coding-final scoreboard wait, derives the P_Skip or direct motion and its MC
-  reachability, reads the belt and interpolates the exact luma prediction of every inter
-  candidate, runs the skip test (luma and chroma), computes SATD costs of the inter candidates,
+  the coding-final scoreboard wait (for the next MB already while F holds the current one,
+  `Context look-ahead and chroma reads`_), derives the P_Skip or direct motion and its MC
+  reachability, sends the chroma reads of that motion at the context response, reads the belt
+  and interpolates the exact luma prediction of every inter candidate, runs the skip test
+  (luma and chroma), computes SATD costs of the inter candidates,
   Intra16x16 and the chroma intra modes, queries the exact MV predictors and keeps the best
   candidate other than Intra4x4 in the fixed evaluation order.
 - **L (Intra4x4 loop and decision)**: runs the serial Intra4x4 loop with ``fv_tq_blk4`` of
@@ -62,7 +64,8 @@ context query and response, and md keeps its own part of it to the loop plus a f
    md_rfc_brd <----> |   fv_md_brarb + 4 x fv_md_breg (two per list)    |
                      |   4 x fv_md_interp  luma quarter-pel, 1 row/cycle|
                      |   fv_md_pst   prediction store, bi average       |
-   md_mc_crd  <----> |   fv_md_crq   chroma reads, fv_md_cmc            |
+   md_mc_crd  <----> |   fv_md_crq   chroma reads at the context        |
+                     |     response, fv_md_cmc, chroma store (2 MBs)    |
                      |   fv_md_intra Intra16x16 and chroma decisions:   |
                      |     fv_md_i16p, 2 x fv_md_cip (fv_md_plane),     |
                      |     4 x fv_md_satd4, 5 x fv_md_lr                |
@@ -120,7 +123,8 @@ Modules
      - 26 (copy), context 4 after the wait
      - F entry: the FMB and FMR RAMs, header, copy of the 24 source words into F's source
        registers and the FLB half, the nine FMR entries, fme release, scoreboard wait, context
-       query and response capture
+       query and response capture, for the MB in F or, once its context is in, for the header
+       fme offers next (two context registers)
    * - ``fv_md_mvp``
      - query 1 after the job; result 1 after the response (plain), B_8x8 6 per quadrant
      - F: MVP query sequencer (one query per delivered type, four for B_8x8, one for P_Skip)
@@ -190,12 +194,13 @@ Modules
        output register, owner FIFO steering the in-order responses
    * - ``fv_md_pst``
      - 1
-     - F: prediction store: luma of the three slots, chroma of slot 0, bi-prediction average
-       on the write with a flag per row half
+     - F: prediction store: luma of the three slots, bi-prediction average on the write with a
+       flag per row half
    * - ``fv_md_crq``
-     - 2 after beat r + 1
-     - F: chroma reads of slot 0 (at most four requests, the distinct MVs per list) and
-       ``fv_md_cmc`` fed from the beats as they arrive
+     - first request 1 after the start; a row 2 after beat r + 1
+     - F: chroma reads of slot 0 of each MB at its context response (at most four requests, the
+       distinct MVs per list), ``fv_md_cmc`` fed from the beats as they arrive, the chroma
+       prediction store of two MBs (the MB in F and the next), released by F's push
    * - ``fv_md_fcost``
      - 2 after the last cost
      - F: SATD order, skip test, MVP job order, rates of the plain slots, J(direct) and the
@@ -335,10 +340,17 @@ Buffers
        (two per list): the largest flip-flop array of the unit; each row is a register of its
        own, so that synthesis keeps no memory array (the flow refuses arrays above 4,096 bits)
    * - prediction store (``fv_md_pst``)
-     - 16 x 128 flip-flops per candidate slot, three slots (skip or direct, type 0, type 1),
-       plus 8 x 128 for slot 0's chroma; one average flag per slot, row and 8-sample half
-     - luma prediction of each inter candidate (rows 0..15), bi-prediction averaged; slot 0
-       also holds the chroma prediction (words 16..23 in FV_SRCW layout)
+     - 16 x 128 flip-flops per candidate slot, three slots (skip or direct, type 0, type 1); one
+       average flag per slot, row and 8-sample half
+     - luma prediction of each inter candidate (rows 0..15), bi-prediction averaged
+   * - chroma store (``fv_md_crq``)
+     - 2 entries x 8 x 128 flip-flops (1 Kbit each, one register per row half), one average
+       flag per entry, row and 4-sample half; per entry the request count and rows written
+     - slot 0's chroma prediction (words 16..23 in FV_SRCW layout) of the MB in F and of the
+       next MB, bi-prediction averaged
+   * - context registers (``fv_md_fin``)
+     - 2 x FV_NCR_W flip-flops
+     - the context response of the MB in F and of the header fme offers next
    * - F to L result
      - two-entry register FIFO of MD_FLR_W bits
      - `F to L handoff`_ (the loop start has no buffer: L takes it in the cycle it is offered)
@@ -375,13 +387,21 @@ of TAG. The FLB write port is shared with ``fv_md_intra``'s prediction writes, w
 cycle 39 of ``fv_md_intra`` (started at cycle 1 at the earliest), after the copy's last write
 (cycle 25).
 
-Context. From cycle 1 F waits until DEPV = 0 or ``nbr_sb_cf_nxt[TAG] > DEP`` (the wait rule of
-doc/interfaces.rst; states wait, query, response, done) and then offers ``md_nbr_cq`` with the
-MBH (valid from a register, held until ready); exactly one context query per MB
-in coding order (nbr's colocated FIFO relies on it). The response (FIN = 1, asserted by the
-checker) is captured whole into the context registers; its Intra4x4 fields and luma edges go
-to L's loop (`F to L handoff`_), which takes them in its cycle 5. The MB is present to the rest
-of F from the cycle after the response transfer when the copy is complete by then.
+Context. The context machine of ``fv_md_fin`` serves the MB in F while its context is not in,
+and otherwise the header that fme offers next (``fme_md_hdr_valid`` high, not yet taken: fme
+holds it and its payload until the transfer): it waits until DEPV = 0 or ``nbr_sb_cf_nxt[TAG] >
+DEP`` for that MB's MBH (the wait rule of doc/interfaces.rst; states idle, wait, query,
+response) and then offers ``md_nbr_cq`` with the MBH (valid from a register, held until ready);
+exactly one context query per MB in coding order (nbr's colocated FIFO relies on it), since the
+machine only turns to the next header once the context of the MB in F is in. A header taken
+while its query or response is in progress continues as the MB in F. The response (FIN = 1,
+asserted by the checker) is captured whole into the context register of its MB (the MB in F, or
+the next header's, which becomes the MB in F's at the header transfer); the Intra4x4 fields
+and luma edges of the MB in F go to L's loop (`F to L handoff`_), which takes them in its cycle
+5. The MB is present to the rest of F from the cycle after the response transfer when the copy
+is complete by then, and at cycle 27 when the context was in before its header transfer.
+Every response transfer also starts ``fv_md_crq`` for its MB (`Context look-ahead and chroma
+reads`_); the machine turns to the next header only while ``fv_md_crq`` can take a start.
 
 Candidate list. From the header and the response, in this order (the slot numbers are the
 prediction store slots):
@@ -495,7 +515,9 @@ row r in bits [71:0] and Cr samples 0..8 in bits [143:72] (MD_CRD_W = 144). MD_C
 + FV_TAG_W + 2 x (FV_PIX_X_W - 1). The port has no back-pressure on responses; md reserves the
 buffer entry before the request. md sends the requests of every distinct (list, MV) of slot 0
 as soon as the context response has arrived and the candidate is known to be usable; a P MB has
-one request, a B MB at most four. ``fv_md_cmc`` (one per list) then forms the prediction from
+one request, a B MB at most four. As the context of the next MB arrives while F still holds the
+current one, those reads run during the current MB's F work (`Context look-ahead and chroma
+reads`_). ``fv_md_cmc`` (one per list) then forms the prediction from
 the nine beats, one row of eight Cb and eight Cr samples a cycle: ``((8 - xF)(8 - yF) A + xF
 (8 - yF) B + (8 - xF) yF C + xF yF D + 32) >> 6``, in two stages (the four weights and the row
 pair; the four products and the sum with the shift); output row r is valid two cycles after
@@ -555,10 +577,10 @@ from the plan above, all in the direction of fewer units and one MB at a time:
 - ``fv_md_brarb`` shares ``md_rfc_brd`` between the four ``fv_md_breg`` (round-robin into an
   output register, the priority moving to the requester after the winner; a 16-entry owner FIFO
   steers the in-order responses and limits the reads outstanding).
-- The chroma reference buffer is not built: the nine beats of each ``md_mc_crd`` response go
-  straight into one ``fv_md_cmc`` as they arrive (the port has no back-pressure, and the
-  beats of the requests of one MB arrive in request order), and its rows are written into
-  slot 0's chroma in the prediction store with the request's quadrant mask.
+- No buffer of raw beats: the nine beats of each ``md_mc_crd`` response go straight into one
+  ``fv_md_cmc`` as they arrive (the port has no back-pressure, and the beats of all requests
+  arrive in request order), and its rows are written into the entry of the request's MB in
+  ``fv_md_crq``'s chroma store with the request's quadrant mask.
 - Bi-prediction averaging in ``fv_md_pst``: each interpolator writes the rows of its own jobs
   (a row counter per interpolator); a
   bi-predicted row half is stored as is by the first list and averaged with the stored half
@@ -576,8 +598,9 @@ Sequence per MB (cycle 0 = the cycle F starts the MB: ``fv_md_fin`` presents it,
 and its context, and its loop has started): cycle 0 registers CQPO and level_idc of the MB's tag
 and starts ``fv_md_intra`` and LR(QP, 1); cycle 1 offers slot 0's MVs to ``fv_md_reach``; its
 result (cycle 3) makes the slots known and starts ``fv_md_fjob`` and, for a usable slot 0,
-``fv_md_crq`` (cycle 4); the costs see the slots from cycle 5, when ``fv_md_fjob`` and
-``fv_md_crq`` no longer show the previous MB's completion. Then, each as soon as its inputs are
+F's use of the chroma store (cycle 4: the oldest entry is this MB's; its chroma is complete
+when the entry holds eight rows per request); the costs see the slots from cycle 5, when
+``fv_md_fjob`` and the chroma entry no longer show the previous MB's completion. Then, each as soon as its inputs are
 present:
 
 - ``fv_md_satd`` takes the lowest slot whose prediction is complete among the slots that
@@ -602,6 +625,36 @@ FLB. F may take a header only while one of the two FLB halves is free (a count, 
 decremented by each header transfer and incremented by ``md_l_flb_rel``), so that the copy
 of ``fv_md_fin`` (words 0..23) and the intra prediction words of ``fv_md_intra`` (24..47,
 which begin after the copy) always write a half that L no longer reads.
+
+Context look-ahead and chroma reads
+-----------------------------------
+
+The skip test needs slot 0's chroma, and its reads (about 130 core cycles at a 100-cycle AXI
+read latency, doc/mem.rst) would otherwise lie on F's path from the context response to the
+push. md therefore issues them one MB ahead:
+
+- ``fv_md_fin`` queries the context of the next MB as soon as the context of the MB in F is in
+  and fme offers the next header (the scoreboard wait applies to it as to any query); in the
+  multi-camera group order the next MB's neighbours were coded several MBs earlier, so its
+  response usually arrives while F starts the current MB.
+- At every context response transfer ``fv_md_crq`` registers that MB's MBH (tag, position, frame
+  type, belt tops), SKMV, DREF and DMV; its own ``fv_md_fmot`` (no FMR entries) and
+  ``fv_md_reach`` (level_idc of the tag) give slot 0's motion and its MC reachability two cycles
+  later, exactly as F computes them for the same MB. When slot 0 is usable the MB takes the next
+  entry of the chroma store and its requests go out on ``md_mc_crd``; otherwise it takes no
+  entry. The requests of one MB go out before the next MB's context query (the machine waits
+  for ``fv_md_crq`` to take a start), so the requests and their responses are in coding order.
+- A request FIFO (eight entries: two MBs of four requests) holds each request's entry, quadrant
+  mask, chroma MV fraction and bi flag from its transfer to its ninth beat; ``fv_md_cmc`` takes
+  the fraction of the head request, and its rows go into that entry.
+- F, once it has started the MB and found slot 0 usable, uses the oldest entry: the chroma is
+  complete when that entry holds eight rows per request; the skip test reads it from there.
+  F's push releases the entry.
+
+Two entries suffice: an entry is taken at the MB's context response, which comes after the
+previous MB's header transfer into ``fv_md_fin`` and so after the push of the MB before it.
+The skip test's decision is unchanged: the same motion, the same samples, the same averaging
+(``(p0 + p1 + 1) >> 1`` on the write, a flag per entry, row and half).
 
 F to L handoff
 --------------
@@ -1059,8 +1112,9 @@ BRD_LAT = 7, chroma read latency R):
    * - 7 .. 30
      - MC reachability (2), MVP query of slot 1 (from 3); Intra16x16 and chroma SATD (24
        cycles on the SATD datapath, from the context edges)
-   * - 9 .. 9 + R + 12
-     - chroma reads of the direct MVs (at most four requests), chroma MC and skip test
+   * - 9 .. 9 + max(0, R - A) + 36
+     - chroma of the direct MVs from the chroma store (reads issued A cycles before the MB's
+       start, at its context response: `Context look-ahead and chroma reads`_), skip test
    * - 9 .. 150
      - prediction jobs per list: direct four 8x8 jobs (13 rows each), 16x8 two jobs (13), B_8x8
        four jobs (13): 130 rows of streaming, 65 on each of the list's two interpolators, plus
@@ -1071,12 +1125,12 @@ BRD_LAT = 7, chroma read latency R):
      - SATD of slots 0..2 (12 cycles), B_8x8 quadrant decisions (4 x 8), best candidate, FLB
        intra prediction writes (24, overlapped), push to L
 
-The worst-case F time of this plan is about 170 cycles with uncontended block reads and R <=
-130; P MBs need about half. F as built has the two interpolators per list of this plan and holds
-one MB from its header to its push; its measured figures are in `Status`_. Contention on the block port (rfn, mc
-and the fill writer share it, doc/refc.rst)
-and chroma read latency above 130 cycles lengthen F directly; these are the figures the unit
-test must measure. The average over I, P and B frames, not the worst case, is what the
+The worst-case F time of this plan is about 170 cycles with uncontended block reads and R - A
+<= 130; P MBs need about half. F as built has the two interpolators per list of this plan and holds
+one MB from its header to its push; its measured figures are in `Status`_. Contention on the
+block port (rfn, mc and the fill writer share it, doc/refc.rst) and chroma read latency more
+than 130 cycles above the look-ahead A lengthen F directly; these are the figures the unit test
+must measure. The average over I, P and B frames, not the worst case, is what the
 240-cycle target of doc/architecture.rst constrains, but every stage must hold 200 cycles in
 steady state: a B MB of the worst kind above with heavy port contention can exceed it, and the
 performance test reports the distribution.
@@ -1133,7 +1187,8 @@ its copy, its loop and its result.
 dv/assert/md/fv_md_top_chk.sv, bound to ``fv_md``: known control outputs after reset; every
 output stream (context query, MVP query, ME-final write-back, belt reads, chroma reads, md to
 tq header) holds valid and payload until the transfer; the fme to md handoff (at most two
-halves held, a release only for a half held); exactly one context query per MB, sent only
+halves held, a release only for a half held); exactly one context query per MB (for a header
+taken and not yet queried, or for the header offered when every header taken has its query), sent only
 after the scoreboard wait of doc/interfaces.rst (Neighbor scoreboard), and FIN = 1 on every
 context response taken; a belt response only for a read outstanding and a chroma beat only for
 a request outstanding (nine beats each); F's FLB free count at most 2. Block reads inside the

@@ -236,7 +236,8 @@ Credits and slots
      - FV_WR_RSV_BS = 4 / 1
      - STGW and BSW only, used first
    * - return-buffer beats, per read client
-     - RBUF_SRC_BEATS, RBUF_FILL_BEATS (SRC, FILL), RBUF_BEATS (others)
+     - RBUF_SRC_BEATS, RBUF_FILL_BEATS, RBUF_CFETCH_BEATS (SRC, FILL, CFETCH), RBUF_BEATS
+       (others)
      - LEN + 1 reserved at issue, one returned per beat taken by the client
 
 Write slots are taken at the grant of an AXI write and returned when its response is read
@@ -262,7 +263,9 @@ Buffer sizes
      - Size (defaults)
    * - return buffer, SRC and FILL
      - 64 beats each (1 KB at 128 bits; 512 B at 64 bits)
-   * - return buffer, DESC, CFETCH, COLR, DBSV, STGR
+   * - return buffer, CFETCH
+     - RBUF_CFETCH_BEATS: 128 beats at multi-camera, 32 at sensor-node
+   * - return buffer, DESC, COLR, DBSV, STGR
      - 32 beats each (one burst of the maximum length, the minimum doc/interfaces.rst allows)
    * - order queues (read and write, per client), info queue (read)
      - ORD_DEPTH + 1 entries (output register): 17 / 5 bursts in flight per client and
@@ -272,9 +275,16 @@ Buffer sizes
    * - crossing FIFOs
      - AR, AW, B 4 entries; W, R 8 entries
 
-Multi-camera return buffers total 2 x 64 + 5 x 32 = 288 beats of 131 bits (37,728 bits, in
-fv_ram_1r1w macros); the sensor-node instance should pass RBUF_SRC_BEATS = RBUF_FILL_BEATS = 32
-(224 beats of 67 bits). Throughput per client is bounded by its buffer: FILL with 64 beats keeps
+Multi-camera return buffers total 2 x 64 + 128 + 4 x 32 = 384 beats of 131 bits (50,304
+bits, in fv_ram_1r1w macros); the sensor-node instance passes RBUF_SRC_BEATS = RBUF_FILL_BEATS
+= RBUF_CFETCH_BEATS = 32 (224 beats of 67 bits). CFETCH serves two users whose reads overlap:
+mc's chroma fetch of MB n (one 9 x 9 region per list with one MV: at most 18 beats per list)
+and md's skip and direct reads of MB n + 1, issued at that MB's context response while md
+still works on MB n (at most 18 beats per request, one request per list and distinct MV,
+doc/md.rst). For a bi-predicted MB followed by a B MB with direct motion in both lists that is
+2 x 18 + 2 x 18 = 72 beats in flight at once; 128 beats hold them and mc's worst MB (80 beats),
+so at a 100-cycle AXI read latency neither user waits for room behind the other. At
+sensor-node (64-bit beats, four reads outstanding) CFETCH keeps 32 beats. Throughput per client is bounded by its buffer: FILL with 64 beats keeps
 four 256-byte tiles in flight, 1 KB per read round trip, about 7.9 bytes per core cycle at a
 100-cycle AXI read latency (about 130 core cycles with the crossings), above the 4.3 bytes per
 cycle that 1,024 bytes per MB at 240 cycles per MB need.

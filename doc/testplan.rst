@@ -633,7 +633,12 @@ Throughput and latency (make perf, multi-camera, 1280x720)
 Measured in core cycles by the environment; each test fails when its target (the requirements'
 figure) is missed. The requirements state these targets at multi-camera only: the sensor-node
 run codes the configuration's largest frame (352x288) and prints the same figures without a
-target.
+target. Each test states the memory model it ran with. "100-cycle read latency" means 100 AXI
+cycles from the AR transfer to its first R beat (the memory model's rd_lat_min = rd_lat_max =
+100), as doc/mem.rst sizes the port; those runs have no back-pressure (READY always high, no R
+or B gaps, no reordering). The other runs use the memory model's defaults: 1 to 24 AXI cycles
+from the AR transfer to the first R beat, each READY high in 70% of cycles, R and B gaps in 20%
+of cycles, cross-ID reordering and interleaving.
 
 .. list-table::
    :header-rows: 1
@@ -650,13 +655,23 @@ target.
        ``fv_venc_enc_perf_sensor`` (352x288, figures only)
      - cmd
      - registered
+   * - The same at a 100-cycle read latency (100 AXI cycles from the AR transfer to its first R
+       beat)
+     - per frame and overall, I and P, and I, P and B (1280x720); in make test an IDR, P and B
+       frame of 512x64 (32 x 4 MBs, one-row slices, panning texture) per frame type, steady
+       state from the reconstructed luma tile writes of the middle half of the frame's MBs
+     - ``fv_venc_enc_perf_lat100_multicam``, ``fv_venc_enc_perf_b_lat100_multicam``;
+       ``fv_venc_enc_lat100_multicam`` (make test)
+     - cmd, top
+     - registered
    * - Luma reference reads at most 1,100 bytes per MB on panning P frames
      - CH_REF_BYTES against the memory model's count
      - ``fv_venc_enc_perf_multicam``; ``fv_venc_enc_perf_sensor`` (352x288, figures only)
      - cmd
      - registered
    * - Real-time frame start within the current one-row slice plus 1,500 cycles of its doorbell,
-       four best-effort channels loaded, 100-cycle read latency
+       four best-effort channels loaded, 100-cycle read latency (100 AXI cycles from the AR
+       transfer to its first R beat)
      - doorbell to first MB dispatch; first MB's coarse-search entry reported
      - ``perf_frame_start_latency``
      - sv
