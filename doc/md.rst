@@ -201,6 +201,11 @@ Modules
      - F: chroma reads of slot 0 of each MB at its context response (at most four requests, the
        distinct MVs per list), ``fv_md_cmc`` fed from the beats as they arrive, the chroma
        prediction store of two MBs (the MB in F and the next), released by F's push
+   * - ``fv_md_cla``
+     - start 5 after the context response
+     - F: chroma look-ahead: at every context response, that MB's slot-0 motion (its own
+       ``fv_md_fmot``), MC reachability (its own ``fv_md_reach``) and the start of
+       ``fv_md_crq`` when slot 0 is usable
    * - ``fv_md_fcost``
      - 2 after the last cost
      - F: SATD order, skip test, MVP job order, rates of the plain slots, J(direct) and the
@@ -1249,7 +1254,7 @@ written from this page) run fv_md against the reference model; doc/known-issues.
 results.
 
 ``fv_md`` (with ``fv_md_f``, ``fv_md_fmot``, ``fv_md_fjob``, ``fv_md_brarb``, ``fv_md_pst``,
-``fv_md_crq``, ``fv_md_fcost`` and the FLB RAM) is written, lint-clean (Verilator -Wall with the
+``fv_md_crq``, ``fv_md_cla``, ``fv_md_fcost`` and the FLB RAM) is written, lint-clean (Verilator -Wall with the
 project waivers, and slang, in both shipped configurations) and elaborated by Yosys
 (``read_slang`` and the project's elaboration checks, both configurations). It was checked by
 cycle-level simulations outside the project's test list (Verilator with ``--assert`` and the

@@ -110,6 +110,7 @@ rtl/md/fv_md_mvp.v
 rtl/md/fv_md_brarb.v
 rtl/md/fv_md_pst.v
 rtl/md/fv_md_crq.v
+rtl/md/fv_md_cla.v
 rtl/md/fv_md_fjob.v
 rtl/md/fv_md_fmot.v
 rtl/md/fv_md_fcost.v

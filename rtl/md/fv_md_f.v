@@ -3,7 +3,8 @@
 // Function: fv_md_fin takes the MB (copy into the source registers and the FLB half, context);
 //   then fv_md_intra runs, fv_md_reach tests slot 0, fv_md_fjob sends the prediction jobs of
 //   the three slots to two fv_md_breg and fv_md_interp per list (fv_md_brarb shares the block
-//   port) into fv_md_pst, fv_md_crq reads and predicts slot 0's chroma; fv_md_satd takes each
+//   port) into fv_md_pst; fv_md_cla and fv_md_crq read and predict slot 0's chroma at each
+//   context response (one MB ahead, fv_md_fin's look-ahead); fv_md_satd takes each
 //   slot once its prediction is complete, fv_md_skip tests slot 0, fv_md_mvp sends the MVP
 //   jobs (plain types and P_Skip at once, B_8x8 after its SATDs), fv_md_rate costs the plain
 //   types, fv_md_dec decides without Intra4x4; the F to L record is pushed with the best, and
@@ -250,6 +251,10 @@ module fv_md_f #(
   wire [               FV_NCR_W-1:0] md_f_ctx;
   wire                               md_f_srcv;  // fv_md_fin: source copy complete
   wire                               md_f_cr_take;  // fv_md_fin: context response taken
+  wire                               md_f_cx_take;  // fv_md_fin: a response taken (any MB)
+  wire [               FV_MBH_W-1:0] md_f_cx_mbh;  // fv_md_fin: MBH of that response's MB
+  wire                               md_f_cla_idle;
+  wire                               md_f_cq_idle;
 
   fv_md_fin #(
     .NUM_CH          (NUM_CH),
@@ -304,6 +309,10 @@ module fv_md_f #(
     .md_fin_mb_valid   (md_f_mbv),
     .md_fin_src_valid  (md_f_srcv),
     .md_fin_cr_take    (md_f_cr_take),
+    .md_fin_nxt_valid  (fme_md_hdr_valid),
+    .md_fin_cx_ok      (md_f_cla_idle && md_f_cq_idle),
+    .md_fin_cx_take    (md_f_cx_take),
+    .md_fin_cx_mbh     (md_f_cx_mbh),
     .md_fin_hdr        (md_f_hdr),
     .md_fin_src        (md_f_src),
     .md_fin_fmr        (md_f_fmr),
@@ -715,16 +724,69 @@ module fv_md_f #(
     .md_rfc_brd_rvalid(md_rfc_brd_rvalid)
   );
 
-  // Chroma of slot 0
-  wire        md_f_cq_start = md_f_mst_q && md_f_svalid[0];
-  wire [ 2:0] md_f_cq_nreq;
-  wire        md_f_cr_valid;
-  wire [ 2:0] md_f_cr_idx;
-  wire [63:0] md_f_cr_cb;
-  wire [63:0] md_f_cr_cr;
-  wire [ 3:0] md_f_cr_mask;
-  wire        md_f_cr_bi;
-  wire        md_f_cd_valid;
+  // Chroma of slot 0: reads at each context response (look-ahead), store of two MBs
+  wire                md_f_cla_start;
+  wire [FV_TAG_W-1:0] md_f_cla_tag;
+  wire [FV_MBX_W-1:0] md_f_cla_mbx;
+  wire [FV_MBY_W-1:0] md_f_cla_mby;
+  wire [         1:0] md_f_cla_use;
+  wire [    8*MW-1:0] md_f_cla_mv;
+
+  fv_md_cla #(
+    .NUM_CH          (NUM_CH),
+    .MAX_WIDTH       (MAX_WIDTH),
+    .MAX_HEIGHT      (MAX_HEIGHT),
+    .P_SR_X          (P_SR_X),
+    .P_SR_Y          (P_SR_Y),
+    .B_SR_X          (B_SR_X),
+    .B_SR_Y          (B_SR_Y),
+    .IME_CAND        (IME_CAND),
+    .RFC_BANKS       (RFC_BANKS),
+    .BELT_BYTES      (BELT_BYTES),
+    .P_BELT_ROWS     (P_BELT_ROWS),
+    .P_BELT_COLS     (P_BELT_COLS),
+    .B_BELT_ROWS     (B_BELT_ROWS),
+    .B_BELT_COLS     (B_BELT_COLS),
+    .GROUP_ROWS      (GROUP_ROWS),
+    .GROUP_SKEW      (GROUP_SKEW),
+    .ROWS_IN_TURN    (ROWS_IN_TURN),
+    .AXI_DATA_W      (AXI_DATA_W),
+    .AXI_ADDR_W      (AXI_ADDR_W),
+    .AXI_ID_W        (AXI_ID_W),
+    .MAX_RD_OUT      (MAX_RD_OUT),
+    .MAX_WR_OUT      (MAX_WR_OUT),
+    .FRAMES_IN_FLIGHT(FRAMES_IN_FLIGHT),
+    .FME_EN          (FME_EN)
+  ) u_cla (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .sch_ftab    (sch_ftab),
+    .md_cla_take (md_f_cx_take),
+    .md_cla_mbh  (md_f_cx_mbh),
+    .md_cla_ctx  (md_nbr_cr_data),
+    .md_cla_idle (md_f_cla_idle),
+    .md_cla_start(md_f_cla_start),
+    .md_cla_tag  (md_f_cla_tag),
+    .md_cla_mbx  (md_f_cla_mbx),
+    .md_cla_mby  (md_f_cla_mby),
+    .md_cla_use  (md_f_cla_use),
+    .md_cla_mv   (md_f_cla_mv)
+  );
+
+  // F uses the oldest chroma entry once it has found slot 0 usable; its push frees the entry
+  reg              md_f_cuse_q;
+  wire             md_f_cq_done;
+  wire [8*128-1:0] md_f_chroma;
+  wire             md_f_c_done = md_f_cuse_q && md_f_cq_done;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      md_f_cuse_q <= 1'b0;
+    end else if (md_f_push) begin
+      md_f_cuse_q <= 1'b0;
+    end else if (md_f_mst_q && md_f_svalid[0]) begin
+      md_f_cuse_q <= 1'b1;
+    end
+  end
 
   fv_md_crq #(
     .NUM_CH          (NUM_CH),
@@ -754,28 +816,24 @@ module fv_md_f #(
   ) u_crq (
     .clk             (clk),
     .rst_n           (rst_n),
-    .md_cq_start     (md_f_cq_start),
-    .md_cq_tag       (md_f_tag),
-    .md_cq_mbx       (md_f_mbx),
-    .md_cq_mby       (md_f_mby),
-    .md_cq_use       (md_f_duse),
-    .md_cq_mv        (md_f_qmv[0+:8*MW]),
-    .md_cq_nreq      (md_f_cq_nreq),
+    .md_cq_start     (md_f_cla_start),
+    .md_cq_tag       (md_f_cla_tag),
+    .md_cq_mbx       (md_f_cla_mbx),
+    .md_cq_mby       (md_f_cla_mby),
+    .md_cq_use       (md_f_cla_use),
+    .md_cq_mv        (md_f_cla_mv),
+    .md_cq_idle      (md_f_cq_idle),
     .md_mc_crd_valid (md_mc_crd_valid),
     .md_mc_crd_ready (md_mc_crd_ready),
     .md_mc_crd_data  (md_mc_crd_data),
     .md_mc_crd_rvalid(md_mc_crd_rvalid),
     .md_mc_crd_rdata (md_mc_crd_rdata),
-    .md_cq_row_valid (md_f_cr_valid),
-    .md_cq_row_idx   (md_f_cr_idx),
-    .md_cq_row_cb    (md_f_cr_cb),
-    .md_cq_row_cr    (md_f_cr_cr),
-    .md_cq_row_mask  (md_f_cr_mask),
-    .md_cq_row_bi    (md_f_cr_bi)
+    .md_cq_done      (md_f_cq_done),
+    .md_cq_chroma    (md_f_chroma),
+    .md_cq_rel       (md_f_push && md_f_cuse_q)
   );
 
   wire [3*16*128-1:0] md_f_luma;
-  wire [   8*128-1:0] md_f_chroma;
 
   fv_md_pst u_pst (
     .clk              (clk),
@@ -784,31 +842,10 @@ module fv_md_f #(
     .md_ps_y_valid    (md_f_ip_valid),
     .md_ps_y_data     (md_f_ip_data),
     .md_ps_y_sb       (md_f_ip_sb),
-    .md_ps_c_valid    (md_f_cr_valid),
-    .md_ps_c_row      (md_f_cr_idx),
-    .md_ps_c_cb       (md_f_cr_cb),
-    .md_ps_c_cr       (md_f_cr_cr),
-    .md_ps_c_mask     (md_f_cr_mask),
-    .md_ps_c_bi       (md_f_cr_bi),
     .md_ps_ydone_valid(md_f_yd_valid),
     .md_ps_ydone_slot (md_f_yd_slot),
-    .md_ps_cdone_valid(md_f_cd_valid),
-    .md_ps_luma       (md_f_luma),
-    .md_ps_chroma     (md_f_chroma)
+    .md_ps_luma       (md_f_luma)
   );
-
-  // Chroma rows written for slot 0: complete at eight per request
-  reg  [5:0] md_f_crows_q;
-  wire       md_f_c_done = (md_f_crows_q == {md_f_cq_nreq, 3'd0});
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      md_f_crows_q <= 6'd0;
-    end else if (md_f_start) begin
-      md_f_crows_q <= 6'd0;
-    end else if (md_f_cd_valid) begin
-      md_f_crows_q <= md_f_crows_q + 6'd1;
-    end
-  end
 
   // ---------------------------------------------------------------------------------------
   // Costs and decision (fv_md_fcost)
@@ -983,6 +1020,6 @@ module fv_md_f #(
   assign md_l_ctx_tly   = md_f_lctx[FV_NCR_TLY_LSB+:8];
   assign md_l_ctx_lft   = md_f_lctx[FV_NCR_LFT_LSB+:128];
 
-  wire unused_f = |{md_f_rc_each, md_f_ftab_e, md_f_ctx, md_f_lctx, md_f_hdr, md_f_mbh};
+  wire unused_f = |{md_f_rc_each, md_f_ftab_e, md_f_ctx, md_f_lctx, md_f_hdr, md_f_mbh, md_f_duse};
 
 endmodule

@@ -1,14 +1,16 @@
 // fv_md_fin: entry of mode decision's F sub-stage (doc/md.rst, F: candidates, Entry and
 //   Context): the fme to md buffers (FMB source, FMR results), the header stream, the copy of
 //   the source into F's registers and into the F to L buffer half, the fme release, the
-//   coding-final scoreboard wait and the context query and response.
+//   coding-final scoreboard wait and the context query and response, one MB ahead.
 // Function: the header is taken when F is free (md_fin_free); in cycles 1..24 after the header
 //   transfer the 24 FMB words are read (data one cycle later into the source registers and the
-//   FLB write port), in cycles 1..9 the nine FMR entries; fme_md_rel pulses in cycle 26. From
-//   cycle 1 the unit waits for DEPV = 0 or nbr_sb_cf_nxt[TAG] > DEP, then offers md_nbr_cq with
-//   the MBH and captures the response. md_fin_mb_valid rises when the copy and the context are
-//   both complete and stays high until md_fin_done, which frees F for the next header.
-// Latency: md_fin_mb_valid at cycle 26 at the earliest (context answered within 25 cycles).
+//   FLB write port), in cycles 1..9 the nine FMR entries; fme_md_rel pulses in cycle 26. The
+//   context machine serves the MB held while its context is not in, else the header fme offers
+//   next (held by fme until its transfer), when md_fin_cx_ok: it waits for DEPV = 0 or
+//   nbr_sb_cf_nxt[TAG] > DEP, offers md_nbr_cq with the MBH and captures the response into that
+//   MB's context register. md_fin_mb_valid rises when the copy and the context are both
+//   complete and stays high until md_fin_done, which frees F for the next header.
+// Latency: md_fin_mb_valid at cycle 27 at the earliest (context in before the copy ends).
 // Handshakes: fme_md_hdr, md_nbr_cq, md_nbr_cr streams of doc/interfaces.rst (valids and data
 //   from registers; ready from registers only); fme_md_rel one pulse per header.
 // Reset: rst_n resets state, counters, halves and valids; data registers load with enables.
@@ -65,6 +67,10 @@ module fv_md_fin #(
   md_fin_mb_valid,
   md_fin_src_valid,
   md_fin_cr_take,
+  md_fin_nxt_valid,
+  md_fin_cx_ok,
+  md_fin_cx_take,
+  md_fin_cx_mbh,
   md_fin_hdr,
   md_fin_src,
   md_fin_fmr,
@@ -134,7 +140,12 @@ module fv_md_fin #(
   // The MB in F
   output reg md_fin_mb_valid;  // source, results and context present
   output wire md_fin_src_valid;  // source copy complete (the FLB half holds the source)
-  output wire md_fin_cr_take;  // the context response is taken in this cycle (md_nbr_cr_data)
+  output wire md_fin_cr_take;  // the MB in F's context response is taken (md_nbr_cr_data)
+  // Context look-ahead
+  input wire md_fin_nxt_valid;  // fme offers the next header (fme_md_hdr_data, held by fme)
+  input wire md_fin_cx_ok;  // a response may start the chroma reads of its MB
+  output wire md_fin_cx_take;  // a context response is taken (any MB)
+  output wire [FV_MBH_W-1:0] md_fin_cx_mbh;  // MBH of the MB of the context machine
   output wire [FV_FMH_W-1:0] md_fin_hdr;  // FV_FMH of the MB
   output wire [FV_SRCW_N*FV_BUF_W-1:0] md_fin_src;  // source, word w at [128 w +: 128]
   output wire [FV_FMR_ENTRIES*FV_FMR_W-1:0] md_fin_fmr;  // FMR entry e at [e FV_FMR_W +: ...]
@@ -155,11 +166,11 @@ module fv_md_fin #(
   localparam [1:0] ST_FREE = 2'd0;  // waiting for a header
   localparam [1:0] ST_LOAD = 2'd1;  // copy and context in progress
   localparam [1:0] ST_HOLD = 2'd2;  // MB present until md_fin_done
-  // Context sub-states
-  localparam [1:0] CX_WAIT = 2'd0;  // scoreboard wait
-  localparam [1:0] CX_QRY = 2'd1;  // query offered
-  localparam [1:0] CX_RSP = 2'd2;  // waiting for the response
-  localparam [1:0] CX_DONE = 2'd3;  // context captured
+  // Context machine states
+  localparam [1:0] CX_IDLE = 2'd0;  // no query in progress
+  localparam [1:0] CX_WAIT = 2'd1;  // scoreboard wait
+  localparam [1:0] CX_QRY = 2'd2;  // query offered
+  localparam [1:0] CX_RSP = 2'd3;  // waiting for the response
 
   // ---------------------------------------------------------------------------------------
   // Buffers: FMB 2 x 32 words (half at address bit 5), FMR 2 x 16 entries (half at bit 4)
@@ -204,6 +215,7 @@ module fv_md_fin #(
   // ---------------------------------------------------------------------------------------
   reg  [         1:0] md_fin_st_q;
   reg  [         1:0] md_fin_cx_q;
+  reg                 md_fin_ccv_q;  // context of the MB held is in md_fin_ctx_q
   reg  [FV_FMH_W-1:0] md_fin_hdr_q;
   wire                md_fin_hdr_fire = fme_md_hdr_valid && fme_md_hdr_ready;
   wire                md_fin_copy_end = (md_fin_st_q == ST_LOAD) && (md_fin_t_q == T_REL);
@@ -245,9 +257,7 @@ module fv_md_fin #(
           end
           // Present from the cycle after both are complete: the context with its response
           // transfer (captured at the same edge) or earlier
-          if ((md_fin_t_q == T_REL + 5'd1) && ((md_fin_cx_q == CX_DONE) ||
-                                               ((md_fin_cx_q == CX_RSP) && md_nbr_cr_valid)))
-          begin
+          if ((md_fin_t_q == T_REL + 5'd1) && (md_fin_ccv_q || md_fin_cr_take)) begin
             md_fin_st_q     <= ST_HOLD;
             md_fin_mb_valid <= 1'b1;
           end
@@ -312,65 +322,122 @@ module fv_md_fin #(
   endgenerate
 
   // ---------------------------------------------------------------------------------------
-  // Context: scoreboard wait, query, response
+  // Context: the MB held (while its context is not in) or the next header; scoreboard wait,
+  // query, response into that MB's context register
   // ---------------------------------------------------------------------------------------
-  wire    [FV_MBH_W-1:0] md_fin_mbh = md_fin_hdr_q[FV_FMH_MBH_LSB +: FV_FMH_MBH_W];
-  wire    [FV_TAG_W-1:0] md_fin_tag = md_fin_mbh[FV_MBH_TAG_LSB +: FV_MBH_TAG_W];
-  wire                   md_fin_depv = md_fin_mbh[FV_MBH_DEPV_LSB];
-  wire    [FV_POS_W-1:0] md_fin_dep = md_fin_mbh[FV_MBH_DEP_LSB +: FV_MBH_DEP_W];
+  reg                    md_fin_ncv_q;  // context of the next header is in md_fin_nctx_q
+  reg                    md_fin_cxn_q;  // the machine serves the next header
+  reg     [FV_MBH_W-1:0] md_fin_cxmbh_q;  // MBH of the MB the machine serves
+  reg     [FV_NCR_W-1:0] md_fin_ctx_q;
+  reg     [FV_NCR_W-1:0] md_fin_nctx_q;
+  wire    [FV_MBH_W-1:0] md_fin_mbh = md_fin_hdr_q[FV_FMH_MBH_LSB+:FV_FMH_MBH_W];
+  wire    [FV_MBH_W-1:0] md_fin_nmbh = fme_md_hdr_data[FV_FMH_MBH_LSB+:FV_FMH_MBH_W];
+  wire    [FV_TAG_W-1:0] md_fin_tag = md_fin_cxmbh_q[FV_MBH_TAG_LSB+:FV_MBH_TAG_W];
+  wire                   md_fin_depv = md_fin_cxmbh_q[FV_MBH_DEPV_LSB];
+  wire    [FV_POS_W-1:0] md_fin_dep = md_fin_cxmbh_q[FV_MBH_DEP_LSB+:FV_MBH_DEP_W];
   reg     [  FV_POS_W:0] md_fin_sbc;
   integer                kt;
   always @* begin
-    md_fin_sbc = nbr_sb_cf_nxt[0 +: FV_POS_W+1];
+    md_fin_sbc = nbr_sb_cf_nxt[0+:FV_POS_W+1];
     for (kt = 1; kt < FV_TAG_N; kt = kt + 1) begin
       if (md_fin_tag == kt[FV_TAG_W-1:0]) begin
-        md_fin_sbc = nbr_sb_cf_nxt[kt*(FV_POS_W+1) +: FV_POS_W+1];
+        md_fin_sbc = nbr_sb_cf_nxt[kt*(FV_POS_W+1)+:FV_POS_W+1];
       end
     end
   end
-  wire                md_fin_sb_ok = !md_fin_depv || (md_fin_sbc > {1'b0, md_fin_dep});
-  reg  [FV_NCR_W-1:0] md_fin_ctx_q;
+  wire md_fin_sb_ok = !md_fin_depv || (md_fin_sbc > {1'b0, md_fin_dep});
+  // The MB held needs its context from its header transfer until the context is in; the next
+  // header is served only once the MB held has its context (one query per MB, coding order)
+  wire md_fin_cur_need = (md_fin_st_q != ST_FREE) && !md_fin_ccv_q;
+  wire md_fin_nxt_need = (md_fin_st_q != ST_FREE) && md_fin_ccv_q && md_fin_nxt_valid &&
+      !md_fin_ncv_q;
+  wire md_fin_take = md_nbr_cr_valid && md_nbr_cr_ready;
+  // A header taken while its own query is in progress continues as the MB held
+  wire md_fin_take_nxt = md_fin_take && md_fin_cxn_q && !md_fin_hdr_fire;
 
-  assign md_nbr_cq_data  = md_fin_mbh;
+  assign md_nbr_cq_data  = md_fin_cxmbh_q;
   assign md_nbr_cr_ready = (md_fin_cx_q == CX_RSP);
-  assign md_fin_cr_take  = md_nbr_cr_valid && md_nbr_cr_ready;
+  assign md_fin_cr_take  = md_fin_take && !md_fin_take_nxt;
+  assign md_fin_cx_take  = md_fin_take;
+  assign md_fin_cx_mbh   = md_fin_cxmbh_q;
   assign md_fin_ctx      = md_fin_ctx_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      md_fin_cx_q     <= CX_WAIT;
+      md_fin_cx_q     <= CX_IDLE;
+      md_fin_cxn_q    <= 1'b0;
       md_nbr_cq_valid <= 1'b0;
     end else begin
       if (md_fin_hdr_fire) begin
-        md_fin_cx_q <= CX_WAIT;
-      end else if (md_fin_st_q == ST_LOAD) begin
-        case (md_fin_cx_q)
-          CX_WAIT: begin
-            if (md_fin_sb_ok) begin
-              md_fin_cx_q     <= CX_QRY;
-              md_nbr_cq_valid <= 1'b1;
-            end
+        md_fin_cxn_q <= 1'b0;
+      end
+      case (md_fin_cx_q)
+        CX_IDLE: begin
+          if (md_fin_cx_ok && md_fin_cur_need && !md_fin_hdr_fire) begin
+            md_fin_cx_q  <= CX_WAIT;
+            md_fin_cxn_q <= 1'b0;
+          end else if (md_fin_cx_ok && md_fin_nxt_need && !md_fin_hdr_fire) begin
+            md_fin_cx_q  <= CX_WAIT;
+            md_fin_cxn_q <= 1'b1;
           end
-          CX_QRY: begin
-            if (md_nbr_cq_ready) begin
-              md_fin_cx_q     <= CX_RSP;
-              md_nbr_cq_valid <= 1'b0;
-            end
+        end
+        CX_WAIT: begin
+          if (md_fin_sb_ok) begin
+            md_fin_cx_q     <= CX_QRY;
+            md_nbr_cq_valid <= 1'b1;
           end
-          CX_RSP: begin
-            if (md_nbr_cr_valid) begin
-              md_fin_cx_q <= CX_DONE;
-            end
+        end
+        CX_QRY: begin
+          if (md_nbr_cq_ready) begin
+            md_fin_cx_q     <= CX_RSP;
+            md_nbr_cq_valid <= 1'b0;
           end
-          default: md_fin_cx_q <= md_fin_cx_q;
-        endcase
+        end
+        default: begin
+          if (md_nbr_cr_valid) begin
+            md_fin_cx_q <= CX_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if ((md_fin_cx_q == CX_IDLE) && md_fin_cx_ok && !md_fin_hdr_fire) begin
+      if (md_fin_cur_need) begin
+        md_fin_cxmbh_q <= md_fin_mbh;
+      end else if (md_fin_nxt_need) begin
+        md_fin_cxmbh_q <= md_fin_nmbh;
+      end
+    end
+  end
+
+  // Context presence: the next header's context becomes the held MB's at its transfer
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      md_fin_ccv_q <= 1'b0;
+      md_fin_ncv_q <= 1'b0;
+    end else if (md_fin_hdr_fire) begin
+      md_fin_ccv_q <= md_fin_ncv_q || md_fin_take;
+      md_fin_ncv_q <= 1'b0;
+    end else begin
+      if (md_fin_cr_take) begin
+        md_fin_ccv_q <= 1'b1;
+      end
+      if (md_fin_take_nxt) begin
+        md_fin_ncv_q <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (md_nbr_cr_valid && md_nbr_cr_ready) begin
+    if (md_fin_hdr_fire && md_fin_ncv_q) begin
+      md_fin_ctx_q <= md_fin_nctx_q;
+    end else if (md_fin_cr_take) begin
       md_fin_ctx_q <= md_nbr_cr_data;
+    end
+    if (md_fin_take_nxt) begin
+      md_fin_nctx_q <= md_nbr_cr_data;
     end
   end
 

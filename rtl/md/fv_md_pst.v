@@ -1,15 +1,14 @@
 // fv_md_pst: prediction store of mode decision's F sub-stage (doc/md.rst, Buffers, prediction
 //   store): the luma prediction of the three inter candidate slots (skip or direct, delivered
-//   type 0, delivered type 1) and the chroma prediction of slot 0, in flip-flops.
+//   type 0, delivered type 1), in flip-flops (slot 0's chroma is in fv_md_crq).
 // Function: each of the four interpolators (two per list) writes the rows of its jobs in
 //   order (a row counter per interpolator gives the row inside the job); a row covers one or
 //   both 8-sample halves of an MB row. The two interpolators of a list never write the same
 //   half in one cycle (their jobs are different partitions or slots). A bi-predicted job's row
 //   is stored as is when the other list has not written that half yet (a flag per slot, row
 //   and half remembers it) and as the average (p0 + p1 + 1) >> 1 with the stored half
-//   otherwise, or with the other list's row when both arrive in the same cycle. Chroma rows
-//   (8 Cb and 8 Cr samples of one area) write the 4-sample halves of the quadrants their MV
-//   serves, averaged the same way. md_ps_clear empties every flag.
+//   otherwise, or with the other list's row when both arrive in the same cycle. md_ps_clear
+//   empties every flag.
 // Latency: a write is visible on the outputs in the next cycle.
 // Handshakes: valid pulses without back-pressure; md_ps_ydone_* reports each luma row written.
 // Reset: rst_n clears the flags and row counters; the sample registers load with enables.
@@ -24,20 +23,11 @@ module fv_md_pst (
   input  wire [         3:0] md_ps_y_valid,      // a row of interpolator i
   input  wire [   4*128-1:0] md_ps_y_data,       // samples x = 0..15 of the row, at [128 i]
   input  wire [     4*7-1:0] md_ps_y_sb,         // sideband of interpolator i at [7 i +: 7]
-  // Chroma rows (slot 0)
-  input  wire                md_ps_c_valid,      // a chroma row
-  input  wire [         2:0] md_ps_c_row,        // chroma row 0..7
-  input  wire [        63:0] md_ps_c_cb,         // Cb samples x = 0..7
-  input  wire [        63:0] md_ps_c_cr,         // Cr samples x = 0..7
-  input  wire [         3:0] md_ps_c_mask,       // quadrants served by the row's MV
-  input  wire                md_ps_c_bi,         // slot 0 is bi-predicted
   // Row events
   output reg  [         3:0] md_ps_ydone_valid,  // a luma row of interpolator i was written
   output reg  [     4*2-1:0] md_ps_ydone_slot,   // its slot at [2 i +: 2]
-  output reg                 md_ps_cdone_valid,  // a chroma row was written
   // Store contents
-  output wire [3*16*128-1:0] md_ps_luma,         // slot s, row j at [128 (16 s + j) +: 128]
-  output wire [   8*128-1:0] md_ps_chroma        // FV_SRCW words 16..23 of slot 0
+  output wire [3*16*128-1:0] md_ps_luma          // slot s, row j at [128 (16 s + j) +: 128]
 );
 
   localparam integer NS = 3;  // slots
@@ -95,10 +85,8 @@ module fv_md_pst (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       md_ps_ydone_valid <= 4'b0000;
-      md_ps_cdone_valid <= 1'b0;
     end else begin
       md_ps_ydone_valid <= md_ps_y_valid;
-      md_ps_cdone_valid <= md_ps_c_valid;
     end
   end
 
@@ -156,40 +144,6 @@ module fv_md_pst (
         end
       end
       assign md_ps_luma[64*gu+:64] = q;
-    end
-  endgenerate
-
-  // ---------------------------------------------------------------------------------------
-  // Chroma write units (row j, half h; Cb and Cr together)
-  // ---------------------------------------------------------------------------------------
-  genvar gc;
-  generate
-    for (gc = 0; gc < 16; gc = gc + 1) begin : g_cu
-      localparam integer CJ = gc / 2;
-      localparam integer CH = gc % 2;
-      localparam integer CQ = 2 * (CJ / 4) + CH;  // quadrant of the unit
-      reg  [63:0] q;  // Cb samples at [31:0], Cr at [63:32]
-      reg         flag_q;
-      wire        w = md_ps_c_valid && (md_ps_c_row == CJ[2:0]) && md_ps_c_mask[CQ];
-      wire [63:0] dn = {md_ps_c_cr[32*CH+:32], md_ps_c_cb[32*CH+:32]};
-      wire [63:0] wd = (md_ps_c_bi && flag_q) ? avg8(q, dn) : dn;
-      always @(posedge clk) begin
-        if (w) begin
-          q <= wd;
-        end
-      end
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          flag_q <= 1'b0;
-        end else if (md_ps_clear) begin
-          flag_q <= 1'b0;
-        end else if (w && md_ps_c_bi) begin
-          flag_q <= !flag_q;
-        end
-      end
-      // FV_SRCW: word 16 + k holds Cb rows 2k (bytes 0..7) and 2k + 1; Cr at word 20 + k
-      assign md_ps_chroma[128*(CJ/2)+64*(CJ%2)+32*CH+:32]     = q[31:0];
-      assign md_ps_chroma[512+128*(CJ/2)+64*(CJ%2)+32*CH+:32] = q[63:32];
     end
   endgenerate
 

@@ -54,20 +54,25 @@ module fv_md_top_chk #(
 );
 
   // Independent counts: fme halves held, context queries owed, outstanding reads and beats
-  logic [1:0] held_q;  // fme halves taken by a header and not yet released
-  logic [1:0] owe_q;  // headers taken whose context query has not been sent
-  logic [7:0] brd_q;  // belt reads outstanding
-  logic [7:0] beats_q;  // chroma beats outstanding
+  logic        [1:0] held_q;  // fme halves taken by a header and not yet released
+  // Headers taken minus context queries sent: 1 while the MB held has no query, 0 once it has,
+  // -1 once the header fme offers next has its query (before that header's transfer)
+  logic signed [2:0] owe_q;
+  logic        [7:0] brd_q;  // belt reads outstanding
+  logic        [7:0] beats_q;  // chroma beats outstanding
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q  <= 2'd0;
-      owe_q   <= 2'd0;
+      owe_q   <= 3'sd0;
       brd_q   <= 8'd0;
       beats_q <= 8'd0;
     end else begin
       held_q <= held_q + 2'(fme_md_hdr_valid && fme_md_hdr_ready) - 2'(fme_md_rel);
-      owe_q <= owe_q + 2'(fme_md_hdr_valid && fme_md_hdr_ready) -
-          2'(md_nbr_cq_valid && md_nbr_cq_ready);
+      owe_q <= owe_q + $signed(
+        {2'b00, fme_md_hdr_valid && fme_md_hdr_ready}
+      ) - $signed(
+        {2'b00, md_nbr_cq_valid && md_nbr_cq_ready}
+      );
       brd_q <= brd_q + 8'(md_rfc_brd_valid && md_rfc_brd_ready) - 8'(md_rfc_brd_rvalid);
       beats_q <= beats_q + ((md_mc_crd_valid && md_mc_crd_ready) ? 8'd9 : 8'd0) -
           8'(md_mc_crd_rvalid);
@@ -134,8 +139,12 @@ module fv_md_top_chk #(
   assert property (held_q <= 2'd2);
   a_fme_rel :
   assert property (fme_md_rel |-> held_q != 2'd0);
+  // One query per MB in coding order: for the header held, or for the header offered next once
+  // the one held has its query
   a_cq_one :
-  assert property (md_nbr_cq_valid |-> owe_q == 2'd1);
+  assert property (md_nbr_cq_valid |-> owe_q == 3'sd1 || (owe_q == 3'sd0 && fme_md_hdr_valid));
+  a_cq_owe :
+  assert property (owe_q >= -3'sd1 && owe_q <= 3'sd1);
   a_cq_wait :
   assert property ($rose(md_nbr_cq_valid) |-> $past(sb_ok));
   a_cr_fin :

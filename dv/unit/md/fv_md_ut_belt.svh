@@ -3,7 +3,7 @@
 // its random ready is high and returns one rvalid pulse per request in request order, BRD_LAT
 // plus a random 0..brd_extra_max cycles after it, with the FV_RD_BLK x FV_RD_BLK block of the
 // padded reference picture (pixel (i, j) at bits [8 (FV_RD_BLK j + i) +: 8]). Each read is
-// attributed to the MB in F (the latest context query) and must lie inside that MB's lease
+// attributed to the MB in F (md's latest fme header transfer) and must lie inside that MB's lease
 // columns and its list's belt rows (doc/interfaces.rst: every read inside the requesting MB's
 // lease); no read is allowed for an I MB or on list 1 of a P MB. A violation is recorded once
 // per MB and every violating read is counted.

@@ -1,8 +1,9 @@
 // fv_md_ut_crd: mc's side of md's chroma read port (doc/interfaces.rst, Chroma reads for mode
 // decision; doc/md.rst, Chroma reference for the skip test). Takes a request (LIST at bit 0,
 // TAG, CX, CY signed) when its random ready is high; the request must carry the tag of the MB
-// in F and the area of one of that MB's skip or direct MVs ((CX, CY) = (8 MBX + (mv.x >> 3),
-// 8 MBY + (mv.y >> 3))). After a random latency it returns nine rvalid beats per request in
+// of the latest context query (md reads at the context response, one MB ahead of F: doc/md.rst,
+// Context look-ahead and chroma reads) and the area of one of that MB's skip or direct MVs
+// ((CX, CY) = (8 MBX + (mv.x >> 3), 8 MBY + (mv.y >> 3))). After a random latency it returns nine rvalid beats per request in
 // request order (random gaps), beat r holding Cb samples 0..8 of area row r at [71:0] and Cr at
 // [143:72], each the reference sample clamped into the coded picture.
 class fv_md_ut_crd;
@@ -37,7 +38,7 @@ class fv_md_ut_crd;
       int tg = int'(d[1+:FV_TAG_W]);
       int cx = sx(longint'(d[1+FV_TAG_W+:FV_PIX_X_W-1]), FV_PIX_X_W - 1);
       int cy = sx(longint'(d[FV_PIX_X_W+FV_TAG_W+:FV_PIX_X_W-1]), FV_PIX_X_W - 1);
-      fv_md_ut_mb m = nbr.cur_f;
+      fv_md_ut_mb m = nbr.cur_cq;
       n_req++;
       if (m == null) fv_md_ut_log::bad("chroma read", "chroma read before any MB reached F");
       else begin

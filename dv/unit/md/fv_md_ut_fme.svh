@@ -7,18 +7,19 @@
 // own is an error.
 class fv_md_ut_fme;
   virtual fv_md_if vif;
-  fv_md_ut_cfg     cfg;
-  fv_md_ut_mb      q                         [$];  // MBs still to hand over
-  fv_md_ut_mb      cur;
-  bit              wh;
-  int              free_cnt;
-  int              md_own;  // halves md owns
-  int              wr_src                    [$];  // pending source words
-  int              wr_res                    [$];  // pending result entries
-  int              gap;
-  bit              offering;
-  int              n_hdr;
-  int              n_rel;
+  fv_md_ut_cfg cfg;
+  fv_md_ut_mb q[$];  // MBs still to hand over
+  fv_md_ut_mb cur;
+  fv_md_ut_mb taken;  // MB whose header md took in this cycle, else null
+  bit wh;
+  int free_cnt;
+  int md_own;  // halves md owns
+  int wr_src[$];  // pending source words
+  int wr_res[$];  // pending result entries
+  int gap;
+  bit offering;
+  int n_hdr;
+  int n_rel;
 
   function new(virtual fv_md_if v, fv_md_ut_cfg c);
     vif = v;
@@ -39,8 +40,10 @@ class fv_md_ut_fme;
         free_cnt++;
       end
     end
+    taken = null;
     if (offering && vif.fme_hdr_valid && vif.fme_hdr_ready) begin
       cur.t_fme = cyc;
+      taken     = cur;
       n_hdr++;
       wh       = !wh;
       free_cnt = free_cnt - 1;

@@ -15,7 +15,8 @@ class fv_md_ut_nbr;
   fv_md_ut_mb exp_wm[$];  // MBs whose write-back is still due
   fv_md_ut_mb cf_q[$];  // MBs waiting for their coding-final update, coding order
   longint cf_due[$];
-  fv_md_ut_mb cur_f;  // MB of the latest context query (the MB in F)
+  fv_md_ut_mb cur_f;  // MB of md's latest fme header transfer (the MB in F)
+  fv_md_ut_mb cur_cq;  // MB of the latest context query (md's chroma reads follow its response)
   int sb[FV_TAG_N];
   int sb_zero_tag;  // tag whose count returns to 0 next cycle, -1 if none
   // Context response
@@ -147,7 +148,7 @@ class fv_md_ut_nbr;
           fv_md_ut_log::bad("context query",
                             "context query before the previous response was taken");
         m.t_cq = cyc;
-        cur_f  = m;
+        cur_cq = m;
         cr_d   = m.ncr();
         cr_at  = cyc + fv_md_ut_cfg::urand(cfg.cr_lat_max, 1);
         cr_on  = 1'b1;
@@ -265,6 +266,7 @@ class fv_md_ut_nbr;
     mr_q.delete();
     mr_at.delete();
     cur_f       = null;
+    cur_cq      = null;
     cr_on       = 1'b0;
     mr_on       = 1'b0;
     cq_seen     = 1'b0;
