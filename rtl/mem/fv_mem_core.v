@@ -17,8 +17,10 @@ module fv_mem_core #(
   parameter integer            RBUF_BEATS = 32,       // return buffer per read client
   parameter integer            RBUF_SRC   = 64,       // return buffer of client SRC_ID
   parameter integer            RBUF_FILL  = 64,       // return buffer of client FILL_ID
+  parameter integer            RBUF_CF    = 128,      // return buffer of client CF_ID
   parameter integer            SRC_ID     = 1,        // source-fetch client number
   parameter integer            FILL_ID    = 2,        // belt-fill client number
+  parameter integer            CF_ID      = 3,        // chroma-fetch client number
   parameter integer            ORD_DEPTH  = 8,        // bursts in flight per client
   parameter integer            ADDR_W     = 40,
   parameter integer            DATA_W     = 128,
@@ -196,6 +198,8 @@ module fv_mem_core #(
       assign bin_valid[k] = bq_valid && (bin_id == k[ID_W-1:0]) && head_axi[k];
 
       if (RD_MASK[k]) begin : g_rd
+        localparam integer RBUF_K = (k == SRC_ID) ? RBUF_SRC : (k == FILL_ID) ? RBUF_FILL :
+            (k == CF_ID) ? RBUF_CF : RBUF_BEATS;
         fv_mem_rd_cli #(
           .ADDR_W    (ADDR_W),
           .LEN_W     (LEN_W),
@@ -205,7 +209,7 @@ module fv_mem_core #(
           .TAG_W     (TAG_W),
           .DATA_W    (DATA_W),
           .RSP_W     (RSP_W),
-          .RBUF_BEATS((k == SRC_ID) ? RBUF_SRC : (k == FILL_ID) ? RBUF_FILL : RBUF_BEATS),
+          .RBUF_BEATS(RBUF_K),
           .ORD_DEPTH (ORD_DEPTH)
         ) u_rd_cli (
           .clk         (clk),

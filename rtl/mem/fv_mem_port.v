@@ -40,6 +40,7 @@ module fv_mem_port #(
   parameter integer       RBUF_BEATS       = 32,       // return buffer per read client, beats
   parameter integer       RBUF_SRC_BEATS   = 64,       // return buffer of SRC, beats
   parameter integer       RBUF_FILL_BEATS  = 64,       // return buffer of FILL, beats
+  parameter integer       RBUF_CF_BEATS    = 128,      // return buffer of CFETCH, beats
   parameter integer       ORD_DEPTH        = 16,       // bursts in flight per client
   parameter integer       XFIFO_DEPTH      = 8,        // R and W crossing FIFOs, entries
   parameter integer       XREQ_DEPTH       = 4,        // AR, AW and B crossing FIFOs, entries
@@ -324,7 +325,8 @@ module fv_mem_port #(
     if (RBUF_BEATS < MAX_BURST || RBUF_SRC_BEATS < MAX_BURST || RBUF_FILL_BEATS < MAX_BURST ||
         (RBUF_BEATS & (RBUF_BEATS - 1)) != 0 || (RBUF_SRC_BEATS & (RBUF_SRC_BEATS - 1)) != 0 ||
         (RBUF_FILL_BEATS & (RBUF_FILL_BEATS - 1)) != 0 || RBUF_BEATS > 1024 ||
-        RBUF_SRC_BEATS > 1024 || RBUF_FILL_BEATS > 1024) begin : g_bad_rbuf
+        RBUF_SRC_BEATS > 1024 || RBUF_FILL_BEATS > 1024 || RBUF_CF_BEATS < MAX_BURST ||
+        (RBUF_CF_BEATS & (RBUF_CF_BEATS - 1)) != 0 || RBUF_CF_BEATS > 1024) begin : g_bad_rbuf
       $error("fv_mem_port: return buffers must be powers of two of 32..1024 beats");
       fv_mem_illegal_parameter u_stop ();
     end
@@ -780,8 +782,10 @@ module fv_mem_port #(
     .RBUF_BEATS(RBUF_BEATS),
     .RBUF_SRC  (RBUF_SRC_BEATS),
     .RBUF_FILL (RBUF_FILL_BEATS),
+    .RBUF_CF   (RBUF_CF_BEATS),
     .SRC_ID    ({{(32 - FV_CLI_W) {1'b0}}, FV_CLI_SRC}),
     .FILL_ID   ({{(32 - FV_CLI_W) {1'b0}}, FV_CLI_FILL}),
+    .CF_ID     ({{(32 - FV_CLI_W) {1'b0}}, FV_CLI_CFETCH}),
     .ORD_DEPTH (ORD_DEPTH),
     .ADDR_W    (FV_MEM_ADDR_W),
     .DATA_W    (FV_MEM_DATA_W),

@@ -41,6 +41,7 @@ module fv_venc #(
   parameter integer APB_ADDR_W          = 16,      // APB address width, bits
   parameter integer MEM_RBUF_SRC_BEATS  = 64,      // memory port: SRC return buffer, beats
   parameter integer MEM_RBUF_FILL_BEATS = 64,      // memory port: FILL return buffer, beats
+  parameter integer MEM_RBUF_CF_BEATS   = 128,     // memory port: CFETCH return buffer, beats
   parameter integer MEM_ORD_DEPTH       = 16       // memory port: bursts in flight per client
 ) (
   // Core clock domain
@@ -812,6 +813,7 @@ module fv_venc #(
     .FRAMES_IN_FLIGHT(FRAMES_IN_FLIGHT),
     .RBUF_SRC_BEATS  (MEM_RBUF_SRC_BEATS),
     .RBUF_FILL_BEATS (MEM_RBUF_FILL_BEATS),
+    .RBUF_CF_BEATS   (MEM_RBUF_CF_BEATS),
     .ORD_DEPTH       (MEM_ORD_DEPTH)
   ) u_mem_port (
     .clk                (core_clk),

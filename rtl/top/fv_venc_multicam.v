@@ -171,6 +171,7 @@ module fv_venc_multicam (
     .APB_ADDR_W         (ApbAddrW),
     .MEM_RBUF_SRC_BEATS (64),
     .MEM_RBUF_FILL_BEATS(64),
+    .MEM_RBUF_CF_BEATS  (128),
     .MEM_ORD_DEPTH      (16)
   ) u_venc (
     .core_clk     (core_clk),

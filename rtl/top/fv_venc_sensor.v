@@ -171,6 +171,7 @@ module fv_venc_sensor (
     .APB_ADDR_W         (ApbAddrW),
     .MEM_RBUF_SRC_BEATS (32),
     .MEM_RBUF_FILL_BEATS(32),
+    .MEM_RBUF_CF_BEATS  (32),
     .MEM_ORD_DEPTH      (4)
   ) u_venc (
     .core_clk     (core_clk),
