@@ -13,7 +13,10 @@
 // that sets CH_INT_STATUS.SLICE_DONE in the APB domain, stamped at the next PCLK edge. At
 // multi-camera each figure above its target (240 cycles per MB, 1,100 bytes per MB, 2,500
 // cycles) fails; a frame type of the plan whose frame did not complete (the watchdog, a
-// mismatch) is reported as not run and fails. Sensor-node figures are printed only.
+// mismatch) is reported as not run and fails. Sensor-node figures are printed only. Memory model:
+// its defaults (1 to 24 AXI cycles from the AR transfer to the first R beat, READY 70%), or with
+// +perf_lat=N every read answered N AXI cycles after its AR transfer with no back-pressure, gaps
+// or reordering (the 100-cycle read latency of doc/mem.rst with N = 100); the test prints it.
 class fv_venc_enc_perf_test #(
   int DATA_W     = 128,
   int ADDR_W     = 40,
@@ -54,6 +57,7 @@ class fv_venc_enc_perf_test #(
   longint unsigned sdn_cycle[$];  // slice-done records of nal, in order
   longint unsigned irq_cycle[$];  // SLICE_DONE event records in the APB domain (irq edge)
   int n_entries;
+  int rd_lat;  // +perf_lat=N: fixed read latency in AXI cycles, -1: the memory model's defaults
 
   function new(virtual tb_fv_venc_top_if vif,
                virtual fv_axi_if #(
@@ -75,9 +79,11 @@ class fv_venc_enc_perf_test #(
       end
     end
     group_rows = 4;
-    ime_frame  = -1;
-    n_slices   = 0;
-    n_entries  = 0;
+    rd_lat     = -1;
+    void'($value$plusargs("perf_lat=%d", rd_lat));
+    ime_frame = -1;
+    n_slices  = 0;
+    n_entries = 0;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -196,6 +202,12 @@ class fv_venc_enc_perf_test #(
     int                        h = mc ? 720 : 288;
     fv_env_pkg::fv_env_texture t = new(81, fv_env_pkg::FV_TEX_PAN, 5, 2);
     c.bs_size = RingBytes;
+    if (rd_lat >= 0) begin
+      env.mem_cfg.set_ideal();
+      env.mem_cfg.rd_lat_min = rd_lat;
+      env.mem_cfg.rd_lat_max = rd_lat;
+    end
+    $display("%s: memory model: %s", name, mem_name());
     c.model_setup();
     for (int i = 0; i < Frames; i++) begin
       // The B frame shows the texture between the I and the P frame
@@ -225,6 +237,20 @@ class fv_venc_enc_perf_test #(
                ));
     if (chans[0].n_p_inter == 0) env.fail("plan: the P frame holds no coded inter MB");
     if (chans[0].largest_slice() >= RingBytes) env.fail("plan: a slice does not fit the ring");
+  endfunction
+
+  function string mem_name();
+    if (rd_lat >= 0)
+      return $sformatf(
+        "every read answered %0d AXI cycles after its AR transfer, READY 100%%, no gaps", rd_lat
+      );
+    return $sformatf(
+      "read latency %0d to %0d AXI cycles from the AR transfer, ARREADY %0d%%, RVALID gaps %0d%%",
+      env.mem_cfg.rd_lat_min,
+      env.mem_cfg.rd_lat_max,
+      env.mem_cfg.arready_pct,
+      env.mem_cfg.rvalid_gap_pct
+    );
   endfunction
 
   function string slice_name();
@@ -314,8 +340,8 @@ class fv_venc_enc_perf_test #(
                    ));
       end
     end
-    figure($sformatf("core cycles per MB (%0d frames)", Frames), real'(cyc) / real'(mbs),
-           TargetCyclesPerMb, "cycles");
+    figure($sformatf("core cycles per MB (%0d frames; memory: %s)", Frames, mem_name()),
+           real'(cyc) / real'(mbs), TargetCyclesPerMb, "cycles");
     if (Frames == 2)
       figure("luma reference bytes per MB (panning P frame)", real'(ref_b) / real'(ref_mbs),
              TargetRefBytesPerMb, "bytes");

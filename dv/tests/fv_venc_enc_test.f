@@ -80,6 +80,7 @@ dv/tests/fv_venc_enc_src_test.sv
 dv/tests/fv_venc_enc_crop_test.sv
 dv/tests/fv_venc_enc_slice_test.sv
 dv/tests/fv_venc_enc_pan_test.sv
+dv/tests/fv_venc_enc_lat_test.sv
 dv/tests/fv_venc_enc_axi_test.sv
 dv/tests/fv_venc_enc_wrap_test.sv
 dv/tests/fv_venc_enc_dbf_test.sv

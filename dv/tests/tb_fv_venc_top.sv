@@ -11,7 +11,7 @@
 // FV_TB_ENC (file lists dv/tests/fv_venc_enc_<config>.f, which add the reference model and the
 // environment package) it also runs the encoding tests: +fv_test=<ipp|src_nv12|src_i420|crop|
 // slice_row|slice_group|slice_frame|pan|axi_random|ring_wrap_ep|ring_full|dbf_idc|qp|ipb|
-// ipb_mix|i16|perf|bus_error|abort|rc|regul|axi_limits|soft_rst>.
+// ipb_mix|i16|perf|lat100|bus_error|abort|rc|regul|axi_limits|soft_rst>.
 // For perf, three probes report to the test (fv_venc_enc_perf_test): each MB's coarse-search
 // entry (the src_ime_mb handshake inside fv_venc_pipe), nal's slice-done records (nal_sch_sdn,
 // ABT = 0) and the APB-domain event records that set CH_INT_STATUS.SLICE_DONE (at the next PCLK
@@ -260,6 +260,7 @@ module tb_fv_venc_top;
     fv_venc_enc_crop_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)      crop_test;
     fv_venc_enc_slice_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)     slice_test;
     fv_venc_enc_pan_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)       pan_test;
+    fv_venc_enc_lat_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)       lat_test;
     fv_venc_enc_axi_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)       axi_test;
     fv_venc_enc_wrap_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)      wrap_test;
     fv_venc_enc_ring_full_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) full_test;
@@ -301,6 +302,10 @@ module tb_fv_venc_top;
       "pan": begin
         pan_test = new(vif, axi, apb, cfg, name);
         enc_test = pan_test;
+      end
+      "lat100": begin
+        lat_test = new(vif, axi, apb, cfg, name);
+        enc_test = lat_test;
       end
       "axi_random": begin
         axi_test = new(vif, axi, apb, cfg, name);
