@@ -89,9 +89,22 @@ are not per-frame figures there.
   SYNTH_F=rtl/md/md.f SYNTH_SDC=syn/fv_unit.sdc``: worst slack +327.1 ps, 714,392 cells); those
   changes (overlapped block reads, context from the response, the running J_I4) and the second
   interpolator per list (two more region-buffer pairs of 9 Kbit each) are not
-  synthesized; region reuse in fv_md_breg is not built; the unit tests cannot check MBs that
+  synthesized, nor are the context look-ahead and the chroma store (``fv_md_cla``, the second
+  context register of 857 bits in ``fv_md_fin``, the two-entry chroma store of 2 Kbit in
+  ``fv_md_crq``; ``make ff-arrays`` has not been run since); region reuse in fv_md_breg is not
+  built; the unit tests cannot check MBs that
   fall back to I_PCM (they refuse such frames); fv_md has no BRD_LAT parameter, which doc/md.rst
   (Ports of fv_md) lists.
+- md: the chroma reads of the skip and direct candidates leave F's path only where the next
+  MB's context arrives while F holds the current MB (doc/md.rst, Context look-ahead and chroma
+  reads): the look-ahead is one MB and waits for fme to offer the next header. In the
+  rows-in-turn order of the sensor-node configuration the next MB's context waits for the
+  current MB's coding-final write-back, so there the reads stay on F's path; the sensor-node
+  configuration has not been measured at a 100-cycle read latency, and its CFETCH return buffer
+  keeps 32 beats (doc/mem.rst, sizes).
+- md unit tests: their chroma model answers in 20 to 80 cycles (40 in the measurement phase),
+  so they do not measure the look-ahead at a 100-cycle AXI read latency; the top-level
+  ``fv_venc_enc_lat100_multicam`` does (below).
 - mc: sensor-node MBs with Bi in every quadrant take 193.8 cycles per MB with 100-cycle chroma
   reads (``fv_mc_sensor``; 6 cycles of margin under the 200-cycle stage budget).
 - mc: the unit tests do not exercise FV_MRSP_DROP responses (aborted frames) or belt read
@@ -291,6 +304,13 @@ one-row slices, multi-camera):
   slice-done latency I 8,311, P 2,615 (both missed); bit-exact.
 - The B, group and frame perf tests above have not been run with the beat-wide packer: their
   figures are those of the byte-wide packer.
+- At a 100-cycle read latency (100 AXI cycles from the AR transfer to its first R beat, no
+  back-pressure), ``fv_venc_enc_lat100_multicam`` (make test; 512x64, 32 x 4 MBs, one-row
+  slices, panning texture, IDR, P, B; steady state from the luma tile writes of the middle half
+  of each frame's MBs) measures I 197.5, P 200.7, B 206.2 core cycles per MB (target 240, met;
+  before md's context look-ahead and the 128-beat CFETCH buffer: P 346.4, B 357.5). Its whole
+  frames, T_END - T_START of a 128-MB frame with pipeline fill and drain, take 212.1, 252.5 and
+  284.6 cycles per MB.
 - Cycles per MB at 1280x720: 216.7 over IDR + P (I 186.9, P 246.6); the average meets the 240
   of the requirements, the P frame alone does not; B frames 275.3 (above). Luma reference reads:
   978.5 bytes per MB on the panning P frame (target 1,100, met).

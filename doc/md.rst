@@ -1340,6 +1340,12 @@ still outlasts the loop. The per-MB intervals of the measurement phase are print
 (219) and two B inter MBs (201, delivered types 8x16 and B_8x8, and 203, types 16x16 and 16x8),
 so B MBs above the 200-cycle budget remain.
 
+The unit tests' chroma model answers in 20 to 80 cycles, inside F's other work with or without
+the context look-ahead, so their figures do not show it. At the top level at a 100-cycle read
+latency (``fv_venc_enc_lat100_multicam``, doc/testplan.rst; 512x64, IDR, P, B) the look-ahead
+and the 128-beat CFETCH buffer took P MBs from 346.4 to 200.7 and B MBs from 357.5 to 206.2
+core cycles per MB in steady state (I 197.5 both), with every MB bit-exact.
+
 Found and fixed with this bench: ``fv_md_mvp`` counted sub_mb_type 3 (B_Bi_8x8) as 3 bits
 instead of len_ue(3) = 5, so that a B_8x8 quadrant could prefer a bi-predicted search choice
 over direct where the model chose direct; ``fv_md_breg`` kept its region buffers as one array,

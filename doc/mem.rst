@@ -236,7 +236,7 @@ Credits and slots
      - FV_WR_RSV_BS = 4 / 1
      - STGW and BSW only, used first
    * - return-buffer beats, per read client
-     - RBUF_SRC_BEATS, RBUF_FILL_BEATS, RBUF_CFETCH_BEATS (SRC, FILL, CFETCH), RBUF_BEATS
+     - RBUF_SRC_BEATS, RBUF_FILL_BEATS, RBUF_CF_BEATS (SRC, FILL, CFETCH), RBUF_BEATS
        (others)
      - LEN + 1 reserved at issue, one returned per beat taken by the client
 
@@ -264,7 +264,7 @@ Buffer sizes
    * - return buffer, SRC and FILL
      - 64 beats each (1 KB at 128 bits; 512 B at 64 bits)
    * - return buffer, CFETCH
-     - RBUF_CFETCH_BEATS: 128 beats at multi-camera, 32 at sensor-node
+     - RBUF_CF_BEATS: 128 beats at multi-camera, 32 at sensor-node
    * - return buffer, DESC, COLR, DBSV, STGR
      - 32 beats each (one burst of the maximum length, the minimum doc/interfaces.rst allows)
    * - order queues (read and write, per client), info queue (read)
@@ -277,7 +277,7 @@ Buffer sizes
 
 Multi-camera return buffers total 2 x 64 + 128 + 4 x 32 = 384 beats of 131 bits (50,304
 bits, in fv_ram_1r1w macros); the sensor-node instance passes RBUF_SRC_BEATS = RBUF_FILL_BEATS
-= RBUF_CFETCH_BEATS = 32 (224 beats of 67 bits). CFETCH serves two users whose reads overlap:
+= RBUF_CF_BEATS = 32 (224 beats of 67 bits). CFETCH serves two users whose reads overlap:
 mc's chroma fetch of MB n (one 9 x 9 region per list with one MV: at most 18 beats per list)
 and md's skip and direct reads of MB n + 1, issued at that MB's context response while md
 still works on MB n (at most 18 beats per request, one request per list and distinct MV,
