@@ -59,18 +59,22 @@ package fv_mem_ut_params_pkg;
   localparam int unsigned UtWrShared = CFG_MAX_WR_OUT - FV_WR_RSV_REC - FV_WR_RSV_BS;
 
   // Buffer sizes of doc/mem.rst (buffer sizes): return buffer of SRC and FILL 64 beats in
-  // multi-camera and 32 in sensor-node, 32 beats for the other read clients; ORD_DEPTH 16 / 4.
+  // multi-camera and 32 in sensor-node, of CFETCH 128 and 32, 32 beats for the other read
+  // clients; ORD_DEPTH 16 / 4.
 `ifdef FV_MEM_UT_SENSOR
   localparam int unsigned UtRbufSrcBeats = 32;
+  localparam int unsigned UtRbufCfBeats = 32;
   localparam int unsigned UtOrdDepth = 4;
 `else
   localparam int unsigned UtRbufSrcBeats = 64;
+  localparam int unsigned UtRbufCfBeats = 128;
   localparam int unsigned UtOrdDepth = 16;
 `endif
   localparam int unsigned UtRbufBeats = 32;
 
   // Return-buffer beats of a read client
   function automatic int unsigned ut_rbuf_beats(int unsigned cli);
+    if (cli == CliCfetch) return UtRbufCfBeats;
     return (cli == CliSrc || cli == CliFill) ? UtRbufSrcBeats : UtRbufBeats;
   endfunction
 

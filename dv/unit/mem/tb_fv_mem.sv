@@ -166,6 +166,7 @@ module tb_fv_mem;
     .RBUF_BEATS      (UtRbufBeats),
     .RBUF_SRC_BEATS  (UtRbufSrcBeats),
     .RBUF_FILL_BEATS (UtRbufSrcBeats),
+    .RBUF_CF_BEATS   (UtRbufCfBeats),
     .ORD_DEPTH       (UtOrdDepth)
   ) u_dut (
     .clk                (core_clk),
