@@ -405,8 +405,8 @@ the next header's, which becomes the MB in F's at the header transfer); the Intr
 and luma edges of the MB in F go to L's loop (`F to L handoff`_), which takes them in its cycle
 5. The MB is present to the rest of F from the cycle after the response transfer when the copy
 is complete by then, and at cycle 27 when the context was in before its header transfer.
-Every response transfer also starts ``fv_md_crq`` for its MB (`Context look-ahead and chroma
-reads`_); the machine turns to the next header only while ``fv_md_crq`` can take a start.
+Every response transfer also starts ``fv_md_cla`` and ``fv_md_crq`` for its MB (`Context
+look-ahead and chroma reads`_); the machine leaves its idle state only while they can take it.
 
 Candidate list. From the header and the response, in this order (the slot numbers are the
 prediction store slots):
@@ -647,8 +647,10 @@ push. md therefore issues them one MB ahead:
   ``fv_md_reach`` (level_idc of the tag) give slot 0's motion and its MC reachability two cycles
   later, exactly as F computes them for the same MB. When slot 0 is usable the MB takes the next
   entry of the chroma store and its requests go out on ``md_mc_crd``; otherwise it takes no
-  entry. The requests of one MB go out before the next MB's context query (the machine waits
-  for ``fv_md_crq`` to take a start), so the requests and their responses are in coding order.
+  entry. The requests of one MB go out before the next MB's context query (the context machine
+  leaves its idle state only while ``fv_md_cla`` holds no MB and every request of ``fv_md_crq``
+  has been transferred, and ``fv_md_crq``'s next entry is free), so the requests and their
+  responses are in coding order.
 - A request FIFO (eight entries: two MBs of four requests) holds each request's entry, quadrant
   mask, chroma MV fraction and bi flag from its transfer to its ninth beat; ``fv_md_cmc`` takes
   the fraction of the head request, and its rows go into that entry.
