@@ -289,7 +289,7 @@ one-row slices, multi-camera):
 - Slice-done latency (``fv_venc_enc_perf_multicam``): worst 4,070 core cycles from the last
   MB's coarse-search entry to the SLICE_DONE interrupt, target 2,500 (with the packer at one
   memory beat per cycle). IDR frame mean 3,188.6, worst 4,070 (about 3,000 for the first rows of
-  a group, 3,400 to 3,500 for the fourth); P frame mean 1,524.4, worst 1,798. The packer still
+  a group, 3,400 to 3,500 for the fourth); P frame mean 1,506.4, worst 1,770. The packer still
   starts a row only after its row record and after the previous row's last chunk, so the read
   latency and a row's whole packing follow the row's last MB (doc/ec.rst, throughput and
   latency).
@@ -311,9 +311,23 @@ one-row slices, multi-camera):
   before md's context look-ahead and the 128-beat CFETCH buffer: P 346.4, B 357.5). Its whole
   frames, T_END - T_START of a 128-MB frame with pipeline fill and drain, take 212.1, 252.5 and
   284.6 cycles per MB.
-- Cycles per MB at 1280x720: 216.7 over IDR + P (I 186.9, P 246.6); the average meets the 240
-  of the requirements, the P frame alone does not; B frames 275.3 (above). Luma reference reads:
-  978.5 bytes per MB on the panning P frame (target 1,100, met).
+- Cycles per MB at 1280x720 with the memory model's defaults (1 to 24 AXI cycles of read
+  latency, READY 70%), ``fv_venc_enc_perf_multicam`` after md's context look-ahead and the
+  128-beat CFETCH buffer: 205.2 over IDR + P (I 185.7, P 224.7; before them 216.7, I 186.9, P
+  246.6), target 240 met by both frames. B frames were measured before (275.3, above);
+  ``fv_venc_enc_perf_b_multicam`` has not been run since. Luma reference reads: 978.5 bytes per
+  MB on the panning P frame (target 1,100, met).
+- Cycles per MB at 1280x720 at a 100-cycle read latency (every read answered 100 AXI cycles after
+  its AR transfer, no back-pressure): ``fv_venc_enc_perf_lat100_multicam`` 232.6 over IDR + P
+  (I 202.2, P 263.0), ``fv_venc_enc_perf_b_lat100_multicam`` 247.3 over I, P and B (B 276.6),
+  target 240: the I + P average meets it, the P and B frames alone and the three-frame average
+  do not. Both tests fail (dv/tests.known_fail): the three-frame average, and the slice-done
+  latency of the IDR frame (worst 5,128 and 5,068 cycles, target 2,500; P worst 2,046 and 2,302,
+  B worst 2,289, met). The 512x64 frames of ``fv_venc_enc_lat100_multicam`` reach P 200.7 and
+  B 206.2 at the same latency, and the I frame also slows at 1280x720 (202.2 against 185.7
+  with the defaults) although md reads no chroma for it, so another latency-bound path at
+  1280x720 remains (not identified: belt fills, source and staging reads of 80-MB rows are
+  candidates; no per-client latency run was made).
 - ``fv_venc_enc_perf_sensor`` (352x288 IDR + P; the requirements state no sensor-node figure,
   so it only prints) passes since md's region reads: 443.8 core cycles per MB (I 307.0, P 580.7),
   739.6 luma reference bytes per MB on the P frame, slice-done latency worst 5,174 cycles (IDR
