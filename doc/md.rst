@@ -1342,8 +1342,11 @@ still outlasts the loop. The per-MB intervals of the measurement phase are print
 (219) and two B inter MBs (201, delivered types 8x16 and B_8x8, and 203, types 16x16 and 16x8),
 so B MBs above the 200-cycle budget remain.
 
-The unit tests' chroma model answers in 20 to 80 cycles, inside F's other work with or without
-the context look-ahead, so their figures do not show it. At the top level at a 100-cycle read
+The unit tests' chroma model answers in 20 to 80 cycles (40 in the measurement phase), inside
+F's other work with or without the context look-ahead, so their figures do not show it; with
+``+md_crd_lat=160`` (about a 100-cycle AXI read latency with the crossings and mc's planning)
+``fv_md_multicam``'s measurement phase gave I 182.3, P 183.4, B 184.8 cycles per MB (longest
+interval 202, 227, 236; run by hand, not in the test list). At the top level at a 100-cycle read
 latency (``fv_venc_enc_lat100_multicam``, doc/testplan.rst; 512x64, IDR, P, B) the look-ahead
 and the 128-beat CFETCH buffer took P MBs from 346.4 to 200.7 and B MBs from 357.5 to 206.2
 core cycles per MB in steady state (I 197.5 both), with every MB bit-exact.

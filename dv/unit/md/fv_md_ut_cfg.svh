@@ -42,21 +42,23 @@ class fv_md_ut_cfg;
   endfunction
 
   // Measurement: every neighbour ready, block reads granted at once (BRD_LAT), chroma read
-  // latency 40 cycles, tq releasing at once, coding-final write-back 4 cycles after the header
+  // latency 40 cycles (+md_crd_lat=N: N cycles), tq releasing at once, coding-final write-back 4
+  // cycles after the header
   function void set_measure();
-    fme_gap_max      = 0;
-    cq_ready_pct     = 100;
-    cr_lat_max       = 1;
-    mq_ready_pct     = 100;
-    mr_lat_max       = 1;
-    wm_ready_pct     = 100;
-    cf_lat_min       = 4;
-    cf_lat_max       = 4;
-    brd_ready_pct    = 100;
-    brd_extra_max    = 0;
-    crd_ready_pct    = 100;
-    crd_lat_min      = 40;
-    crd_lat_max      = 40;
+    fme_gap_max   = 0;
+    cq_ready_pct  = 100;
+    cr_lat_max    = 1;
+    mq_ready_pct  = 100;
+    mr_lat_max    = 1;
+    wm_ready_pct  = 100;
+    cf_lat_min    = 4;
+    cf_lat_max    = 4;
+    brd_ready_pct = 100;
+    brd_extra_max = 0;
+    crd_ready_pct = 100;
+    crd_lat_min   = 40;
+    void'($value$plusargs("md_crd_lat=%d", crd_lat_min));
+    crd_lat_max      = crd_lat_min;
     crd_gap_pct      = 0;
     tq_hdr_ready_pct = 100;
     tq_rel_min       = 0;
