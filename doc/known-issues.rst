@@ -103,8 +103,10 @@ are not per-frame figures there.
   configuration has not been measured at a 100-cycle read latency, and its CFETCH return buffer
   keeps 32 beats (doc/mem.rst, sizes).
 - md unit tests: their chroma model answers in 20 to 80 cycles (40 in the measurement phase),
-  so they do not measure the look-ahead at a 100-cycle AXI read latency; the top-level
-  ``fv_venc_enc_lat100_multicam`` does (below).
+  so the tests of the list do not measure the look-ahead at a 100-cycle AXI read latency; one
+  run by hand with ``+md_crd_lat=160`` gave P 183.4 and B 184.8 cycles per MB (longest interval
+  227 and 236, above the 200-cycle stage budget), and the top-level
+  ``fv_venc_enc_lat100_multicam`` measures it (below).
 - mc: sensor-node MBs with Bi in every quadrant take 193.8 cycles per MB with 100-cycle chroma
   reads (``fv_mc_sensor``; 6 cycles of margin under the 200-cycle stage budget).
 - mc: the unit tests do not exercise FV_MRSP_DROP responses (aborted frames) or belt read
