@@ -642,12 +642,12 @@ push. md therefore issues them one MB ahead:
   and fme offers the next header (the scoreboard wait applies to it as to any query); in the
   multi-camera group order the next MB's neighbours were coded several MBs earlier, so its
   response usually arrives while F starts the current MB.
-- At every context response transfer ``fv_md_crq`` registers that MB's MBH (tag, position, frame
-  type, belt tops), SKMV, DREF and DMV; its own ``fv_md_fmot`` (no FMR entries) and
-  ``fv_md_reach`` (level_idc of the tag) give slot 0's motion and its MC reachability two cycles
-  later, exactly as F computes them for the same MB. When slot 0 is usable the MB takes the next
-  entry of the chroma store and its requests go out on ``md_mc_crd``; otherwise it takes no
-  entry. The requests of one MB go out before the next MB's context query (the context machine
+- At every context response transfer ``fv_md_cla`` registers that MB's MBH (tag, position,
+  frame type, belt tops), SKMV, DREF and DMV and the level_idc of its tag; its own
+  ``fv_md_fmot`` (no FMR entries) and ``fv_md_reach`` give slot 0's motion and its MC
+  reachability, exactly as F computes them for the same MB, and five cycles after the transfer
+  it starts ``fv_md_crq`` when slot 0 is usable: the MB takes the next entry of the chroma store
+  and its requests go out on ``md_mc_crd``; otherwise it takes no entry. The requests of one MB go out before the next MB's context query (the context machine
   leaves its idle state only while ``fv_md_cla`` holds no MB and every request of ``fv_md_crq``
   has been transferred, and ``fv_md_crq``'s next entry is free), so the requests and their
   responses are in coding order.
