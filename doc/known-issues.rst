@@ -296,15 +296,15 @@ one-row slices, multi-camera):
   latency and a row's whole packing follow the row's last MB (doc/ec.rst, throughput and
   latency).
 - ``fv_venc_enc_perf_b_multicam`` (I, P two texture steps later, then the B frame between them,
-  L0 the I frame and L1 the P frame; byte-wide packer): the B frame codes at 1280x720 bit-exact
-  with the model and ffmpeg; slice-done latency I mean 13,710.3 worst 21,306, P mean 1,674.6
-  worst 3,227 (both missed), B mean 1,756.8 worst 2,064 (met); cycles per MB I 186.9, P 246.6,
-  B 275.3, 236.3 over the three frames.
+  L0 the I frame and L1 the P frame; beat-wide packer, md's context look-ahead): the B frame
+  codes at 1280x720 bit-exact with the model and ffmpeg; slice-done latency I mean 3,195.8 worst
+  4,085 (missed), P mean 1,517.4 worst 1,907, B mean 1,743.2 worst 2,064 (met); cycles per MB I
+  185.7, P 224.8, B 259.5 (the B frame alone above 240), 223.3 over the three frames (met).
 - ``fv_venc_enc_perf_group_multicam`` (one-group slices, byte-wide packer): slice-done latency
   I mean 18,720.8 worst 19,930, P mean 1,863.5 worst 2,619 (both missed); bit-exact.
 - ``fv_venc_enc_perf_frame_multicam`` (frame slices on a real-time channel, byte-wide packer):
   slice-done latency I 8,311, P 2,615 (both missed); bit-exact.
-- The B, group and frame perf tests above have not been run with the beat-wide packer: their
+- The group and frame perf tests above have not been run with the beat-wide packer: their
   figures are those of the byte-wide packer.
 - At a 100-cycle read latency (100 AXI cycles from the AR transfer to its first R beat, no
   back-pressure), ``fv_venc_enc_lat100_multicam`` (make test; 512x64, 32 x 4 MBs, one-row
@@ -316,9 +316,9 @@ one-row slices, multi-camera):
 - Cycles per MB at 1280x720 with the memory model's defaults (1 to 24 AXI cycles of read
   latency, READY 70%), ``fv_venc_enc_perf_multicam`` after md's context look-ahead and the
   128-beat CFETCH buffer: 205.2 over IDR + P (I 185.7, P 224.7; before them 216.7, I 186.9, P
-  246.6), target 240 met by both frames. B frames were measured before (275.3, above);
-  ``fv_venc_enc_perf_b_multicam`` has not been run since. Luma reference reads: 978.5 bytes per
-  MB on the panning P frame (target 1,100, met).
+  246.6), target 240 met by both frames; with the B frame (``fv_venc_enc_perf_b_multicam``)
+  223.3 over the three frames, B 259.5 (before: 236.3, B 275.3), the B frame alone above 240.
+  Luma reference reads: 978.5 bytes per MB on the panning P frame (target 1,100, met).
 - Cycles per MB at 1280x720 at a 100-cycle read latency (every read answered 100 AXI cycles after
   its AR transfer, no back-pressure): ``fv_venc_enc_perf_lat100_multicam`` 232.6 over IDR + P
   (I 202.2, P 263.0), ``fv_venc_enc_perf_b_lat100_multicam`` 247.3 over I, P and B (B 276.6),
