@@ -1158,6 +1158,14 @@ Timing (2 ns)
 - ``fv_md_lr``: an 11 x 9-bit product (about a 16x16 multiply, 1.5 ns) and the rounding add.
 - Interpolation: one 6-tap row sum (five adds of 13 to 15 bits as a 6-input carry-save tree
   and one carry-propagate add) per stage.
+- Context look-ahead: ``fv_md_fin`` registers the MBH of the query (from fme's held header or
+  its own header register), so the scoreboard compare and ``md_nbr_cq_data`` start from a
+  register; ``fv_md_cla`` registers the tag's frame-table entry field at the response, and
+  ``fv_md_fmot``'s slot-0 logic (MV equality compares) feeds ``fv_md_reach``'s first stage
+  from registers. ``fv_md_crq``'s chroma store writes an 8-bit rounded average behind the
+  row and mask decode (as the prediction store did), and F's read of the oldest entry adds a
+  2:1 multiplexer ahead of ``fv_md_skip``'s residual register. None of this is synthesized yet
+  (doc/known-issues.rst).
 
 Checkers
 --------
