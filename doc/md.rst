@@ -1199,6 +1199,12 @@ into the oldest slot holding an MB without one; loop events only while a slot ha
 pending; slot flags only on a slot that holds an MB; a decision only of the oldest slot, after
 its copy, its loop and its result.
 
+dv/assert/md/fv_md_crq_chk.sv, bound to ``fv_md_crq``: known control values; a start only while
+the unit is idle; the request stream held until the transfer; an independent count of the
+request FIFO within its eight entries and non-zero at every beat; at most two entries taken, a
+release only of a taken entry; rows written only into a taken entry, never more than eight per
+request of it; the oldest entry complete only with eight rows per request.
+
 dv/assert/md/fv_md_top_chk.sv, bound to ``fv_md``: known control outputs after reset; every
 output stream (context query, MVP query, ME-final write-back, belt reads, chroma reads, md to
 tq header) holds valid and payload until the transfer; the fme to md handoff (at most two
@@ -1221,7 +1227,8 @@ each as a top of its own: ``fv_md_lr``, ``fv_md_satd4``, ``fv_md_i4pred``, ``fv_
 ``fv_md_cip``, ``fv_md_intra``, ``fv_md_skip``, ``fv_md_fin``, ``fv_md_interp``, ``fv_md_cmc``,
 ``fv_md_rate``, ``fv_md_reach``, ``fv_md_dec``, ``fv_md_satd``, ``fv_md_breg``, ``fv_md_out``,
 ``fv_md_l`` and ``fv_md_mvp`` (the last three in both shipped configurations, Yosys also in
-both). The checkers cover ``fv_md_i4loop``, ``fv_md_out``, ``fv_md_l`` and ``fv_md_mvp``.
+both). The checkers cover ``fv_md_i4loop``, ``fv_md_out``, ``fv_md_l``, ``fv_md_mvp``, ``fv_md_crq``
+and ``fv_md``.
 
 Checked by cycle-level simulations outside the project's test list (Verilator, random initial
 state): ``fv_md_i4loop``, ``fv_md_intra``, ``fv_md_skip``, ``fv_md_interp``, ``fv_md_cmc``,

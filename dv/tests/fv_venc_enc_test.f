@@ -43,6 +43,7 @@ dv/assert/md/fv_md_chk.sv
 dv/assert/md/fv_md_l_chk.sv
 dv/assert/md/fv_md_out_chk.sv
 dv/assert/md/fv_md_mvp_chk.sv
+dv/assert/md/fv_md_crq_chk.sv
 dv/assert/md/fv_md_top_chk.sv
 dv/assert/md/fv_md_bind.sv
 dv/assert/nbr/fv_nbr_chk.sv

@@ -1,5 +1,5 @@
 // fv_md_bind: binds the mode-decision checkers to every fv_md_i4loop, fv_md_out, fv_md_l,
-// fv_md_mvp and fv_md instance.
+// fv_md_mvp, fv_md_crq and fv_md instance.
 bind fv_md_i4loop fv_md_chk #(
   .START_W(6 + 2 + 4)
 ) u_fv_md_chk (
@@ -166,4 +166,27 @@ bind fv_md fv_md_top_chk #(
   .md_tq_hdr_ready  (md_tq_hdr_ready),
   .md_tq_hdr_data   (md_tq_hdr_data),
   .md_flb_free      (u_f.md_f_flb_free_q)
+);
+
+bind fv_md_crq fv_md_crq_chk #(
+  .CRQ_W(CRQ_W)
+) u_fv_md_crq_chk (
+  .clk             (clk),
+  .rst_n           (rst_n),
+  .md_cq_start     (md_cq_start),
+  .md_cq_idle      (md_cq_idle),
+  .md_cq_done      (md_cq_done),
+  .md_cq_rel       (md_cq_rel),
+  .md_mc_crd_valid (md_mc_crd_valid),
+  .md_mc_crd_ready (md_mc_crd_ready),
+  .md_mc_crd_data  (md_mc_crd_data),
+  .md_mc_crd_rvalid(md_mc_crd_rvalid),
+  .md_cq_wr_valid  (md_cq_wr_valid),
+  .md_cq_wr_e      (md_cq_wr_e),
+  .md_cq_busy      (md_cq_busy_q),
+  .md_cq_rp        (md_cq_rp_q),
+  .md_cq_nreq0     (md_cq_nreq_q[0]),
+  .md_cq_nreq1     (md_cq_nreq_q[1]),
+  .md_cq_rows0     (md_cq_rows_q[0]),
+  .md_cq_rows1     (md_cq_rows_q[1])
 );
