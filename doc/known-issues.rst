@@ -329,7 +329,8 @@ one-row slices, multi-camera):
   B 206.2 at the same latency, and the I frame also slows at 1280x720 (202.2 against 185.7
   with the defaults) although md reads no chroma for it, so another latency-bound path at
   1280x720 remains (not identified: belt fills, source and staging reads of 80-MB rows are
-  candidates; no per-client latency run was made).
+  candidates; no per-client latency run was made). It is not the CFETCH return buffer: a trial
+  build with 256 beats (not kept) gave the same I 202.2 and P 263.0.
 - ``fv_venc_enc_perf_sensor`` (352x288 IDR + P; the requirements state no sensor-node figure,
   so it only prints) passes since md's region reads: 443.8 core cycles per MB (I 307.0, P 580.7),
   739.6 luma reference bytes per MB on the P frame, slice-done latency worst 5,174 cycles (IDR
