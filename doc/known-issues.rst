@@ -328,9 +328,15 @@ one-row slices, multi-camera):
   B worst 2,289, met). The 512x64 frames of ``fv_venc_enc_lat100_multicam`` reach P 200.7 and
   B 206.2 at the same latency, and the I frame also slows at 1280x720 (202.2 against 185.7
   with the defaults) although md reads no chroma for it, so another latency-bound path at
-  1280x720 remains (not identified: belt fills, source and staging reads of 80-MB rows are
-  candidates; no per-client latency run was made). It is not the CFETCH return buffer: a trial
-  build with 256 beats (not kept) gave the same I 202.2 and P 263.0.
+  1280x720 remains. Counters in a scratch build of md (not kept) over the P frame of
+  ``fv_venc_enc_perf_lat100_multicam``: per MB, md's F sub-stage is free and waits for fme's
+  next header 52 cycles, and holds an MB 174 cycles, 85 of them waiting for slot 0's chroma
+  after its luma is complete. fme offers the next header only after md has taken the previous
+  MB and freed F, so the look-ahead has no header to query and the chroma reads follow the
+  header again; the stage that delivers one P MB about every 263 cycles lies upstream of md
+  (fme or earlier: belt fills, source and staging reads of 80-MB rows are candidates; no
+  per-client latency run was made). It is not the CFETCH return buffer: a trial build with 256
+  beats (not kept) gave the same I 202.2 and P 263.0.
 - ``fv_venc_enc_perf_sensor`` (352x288 IDR + P; the requirements state no sensor-node figure,
   so it only prints) passes since md's region reads: 443.8 core cycles per MB (I 307.0, P 580.7),
   739.6 luma reference bytes per MB on the P frame, slice-done latency worst 5,174 cycles (IDR
