@@ -331,11 +331,12 @@ one-row slices, multi-camera):
   1280x720 remains. Counters in a scratch build of md (not kept) over the P frame of
   ``fv_venc_enc_perf_lat100_multicam``: per MB, md's F sub-stage is free and waits for fme's
   next header 52 cycles, and holds an MB 174 cycles, 85 of them waiting for slot 0's chroma
-  after its luma is complete. fme offers the next header only after md has taken the previous
-  MB and freed F, so the look-ahead has no header to query and the chroma reads follow the
-  header again; the stage that delivers one P MB about every 263 cycles lies upstream of md
-  (fme or earlier: belt fills, source and staging reads of 80-MB rows are candidates; no
-  per-client latency run was made). It is not the CFETCH return buffer: a trial build with 256
+  after its luma is complete. fme's next header comes only after md has freed F, so the
+  look-ahead has no header to query and the chroma reads follow the header again. Not analysed:
+  whether the stage that delivers one P MB about every 263 cycles is upstream of md on its own
+  (belt fills, source and staging reads of 80-MB rows are candidates; no per-client latency run
+  was made) or is held back by md itself (for example through the belt lease of the MB md
+  holds while it waits for chroma). It is not the CFETCH return buffer: a trial build with 256
   beats (not kept) gave the same I 202.2 and P 263.0.
 - ``fv_venc_enc_perf_sensor`` (352x288 IDR + P; the requirements state no sensor-node figure,
   so it only prints) passes since md's region reads: 443.8 core cycles per MB (I 307.0, P 580.7),
