@@ -94,9 +94,24 @@ are not per-frame figures there.
   SYNTH_F=rtl/md/md.f SYNTH_SDC=syn/fv_unit.sdc``: worst slack +327.1 ps, 714,392 cells); those
   changes (overlapped block reads, context from the response, the running J_I4) and the second
   interpolator per list (two more region-buffer pairs of 9 Kbit each) are not
-  synthesized; region reuse in fv_md_breg is not built; the unit tests cannot check MBs that
+  synthesized, nor are the context look-ahead and the chroma store (``fv_md_cla``, the second
+  context register of 857 bits in ``fv_md_fin``, the two-entry chroma store of 2 Kbit in
+  ``fv_md_crq``; ``make ff-arrays`` has not been run since); region reuse in fv_md_breg is not
+  built; the unit tests cannot check MBs that
   fall back to I_PCM (they refuse such frames); fv_md has no BRD_LAT parameter, which doc/md.rst
   (Ports of fv_md) lists.
+- md: the chroma reads of the skip and direct candidates leave F's path only where the next
+  MB's context arrives while F holds the current MB (doc/md.rst, Context look-ahead and chroma
+  reads): the look-ahead is one MB and waits for fme to offer the next header. In the
+  rows-in-turn order of the sensor-node configuration the next MB's context waits for the
+  current MB's coding-final write-back, so there the reads stay on F's path; the sensor-node
+  configuration has not been measured at a 100-cycle read latency, and its CFETCH return buffer
+  keeps 32 beats (doc/mem.rst, sizes).
+- md unit tests: their chroma model answers in 20 to 80 cycles (40 in the measurement phase),
+  so the tests of the list do not measure the look-ahead at a 100-cycle AXI read latency; one
+  run by hand with ``+md_crd_lat=160`` gave P 183.4 and B 184.8 cycles per MB (longest interval
+  227 and 236, above the 200-cycle stage budget), and the top-level
+  ``fv_venc_enc_lat100_multicam`` measures it (below).
 - mc: sensor-node MBs with Bi in every quadrant take 193.8 cycles per MB with 100-cycle chroma
   reads (``fv_mc_sensor``; 6 cycles of margin under the 200-cycle stage budget).
 - mc: the unit tests do not exercise FV_MRSP_DROP responses (aborted frames) or belt read
@@ -291,24 +306,53 @@ one-row slices, multi-camera):
 - Slice-done latency (``fv_venc_enc_perf_multicam``): worst 4,070 core cycles from the last
   MB's coarse-search entry to the SLICE_DONE interrupt, target 2,500 (with the packer at one
   memory beat per cycle). IDR frame mean 3,188.6, worst 4,070 (about 3,000 for the first rows of
-  a group, 3,400 to 3,500 for the fourth); P frame mean 1,524.4, worst 1,798. The packer still
+  a group, 3,400 to 3,500 for the fourth); P frame mean 1,506.4, worst 1,770. The packer still
   starts a row only after its row record and after the previous row's last chunk, so the read
   latency and a row's whole packing follow the row's last MB (doc/ec.rst, throughput and
   latency).
 - ``fv_venc_enc_perf_b_multicam`` (I, P two texture steps later, then the B frame between them,
-  L0 the I frame and L1 the P frame; byte-wide packer): the B frame codes at 1280x720 bit-exact
-  with the model and ffmpeg; slice-done latency I mean 13,710.3 worst 21,306, P mean 1,674.6
-  worst 3,227 (both missed), B mean 1,756.8 worst 2,064 (met); cycles per MB I 186.9, P 246.6,
-  B 275.3, 236.3 over the three frames.
+  L0 the I frame and L1 the P frame; beat-wide packer, md's context look-ahead): the B frame
+  codes at 1280x720 bit-exact with the model and ffmpeg; slice-done latency I mean 3,195.8 worst
+  4,085 (missed), P mean 1,517.4 worst 1,907, B mean 1,743.2 worst 2,064 (met); cycles per MB I
+  185.7, P 224.8, B 259.5 (the B frame alone above 240), 223.3 over the three frames (met).
 - ``fv_venc_enc_perf_group_multicam`` (one-group slices, byte-wide packer): slice-done latency
   I mean 18,720.8 worst 19,930, P mean 1,863.5 worst 2,619 (both missed); bit-exact.
 - ``fv_venc_enc_perf_frame_multicam`` (frame slices on a real-time channel, byte-wide packer):
   slice-done latency I 8,311, P 2,615 (both missed); bit-exact.
-- The B, group and frame perf tests above have not been run with the beat-wide packer: their
+- The group and frame perf tests above have not been run with the beat-wide packer: their
   figures are those of the byte-wide packer.
-- Cycles per MB at 1280x720: 216.7 over IDR + P (I 186.9, P 246.6); the average meets the 240
-  of the requirements, the P frame alone does not; B frames 275.3 (above). Luma reference reads:
-  978.5 bytes per MB on the panning P frame (target 1,100, met).
+- At a 100-cycle read latency (100 AXI cycles from the AR transfer to its first R beat, no
+  back-pressure), ``fv_venc_enc_lat100_multicam`` (make test; 512x64, 32 x 4 MBs, one-row
+  slices, panning texture, IDR, P, B; steady state from the luma tile writes of the middle half
+  of each frame's MBs) measures I 197.5, P 200.7, B 206.2 core cycles per MB (target 240, met;
+  before md's context look-ahead and the 128-beat CFETCH buffer: P 346.4, B 357.5). Its whole
+  frames, T_END - T_START of a 128-MB frame with pipeline fill and drain, take 212.1, 252.5 and
+  284.6 cycles per MB.
+- Cycles per MB at 1280x720 with the memory model's defaults (1 to 24 AXI cycles of read
+  latency, READY 70%), ``fv_venc_enc_perf_multicam`` after md's context look-ahead and the
+  128-beat CFETCH buffer: 205.2 over IDR + P (I 185.7, P 224.7; before them 216.7, I 186.9, P
+  246.6), target 240 met by both frames; with the B frame (``fv_venc_enc_perf_b_multicam``)
+  223.3 over the three frames, B 259.5 (before: 236.3, B 275.3), the B frame alone above 240.
+  Luma reference reads: 978.5 bytes per MB on the panning P frame (target 1,100, met).
+- Cycles per MB at 1280x720 at a 100-cycle read latency (every read answered 100 AXI cycles after
+  its AR transfer, no back-pressure): ``fv_venc_enc_perf_lat100_multicam`` 232.6 over IDR + P
+  (I 202.2, P 263.0), ``fv_venc_enc_perf_b_lat100_multicam`` 247.3 over I, P and B (B 276.6),
+  target 240: the I + P average meets it, the P and B frames alone and the three-frame average
+  do not. Both tests fail (dv/tests.known_fail): the three-frame average, and the slice-done
+  latency of the IDR frame (worst 5,128 and 5,068 cycles, target 2,500; P worst 2,046 and 2,302,
+  B worst 2,289, met). The 512x64 frames of ``fv_venc_enc_lat100_multicam`` reach P 200.7 and
+  B 206.2 at the same latency, and the I frame also slows at 1280x720 (202.2 against 185.7
+  with the defaults) although md reads no chroma for it, so another latency-bound path at
+  1280x720 remains. Counters in a scratch build of md (not kept) over the P frame of
+  ``fv_venc_enc_perf_lat100_multicam``: per MB, md's F sub-stage is free and waits for fme's
+  next header 52 cycles, and holds an MB 174 cycles, 85 of them waiting for slot 0's chroma
+  after its luma is complete. fme's next header comes only after md has freed F, so the
+  look-ahead has no header to query and the chroma reads follow the header again. Not analysed:
+  whether the stage that delivers one P MB about every 263 cycles is upstream of md on its own
+  (belt fills, source and staging reads of 80-MB rows are candidates; no per-client latency run
+  was made) or is held back by md itself (for example through the belt lease of the MB md
+  holds while it waits for chroma). It is not the CFETCH return buffer: a trial build with 256
+  beats (not kept) gave the same I 202.2 and P 263.0.
 - ``fv_venc_enc_perf_sensor`` (352x288 IDR + P; the requirements state no sensor-node figure,
   so it only prints) passes since md's region reads: 443.8 core cycles per MB (I 307.0, P 580.7),
   739.6 luma reference bytes per MB on the P frame, slice-done latency worst 5,174 cycles (IDR

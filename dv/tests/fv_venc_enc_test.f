@@ -43,6 +43,7 @@ dv/assert/md/fv_md_chk.sv
 dv/assert/md/fv_md_l_chk.sv
 dv/assert/md/fv_md_out_chk.sv
 dv/assert/md/fv_md_mvp_chk.sv
+dv/assert/md/fv_md_crq_chk.sv
 dv/assert/md/fv_md_top_chk.sv
 dv/assert/md/fv_md_bind.sv
 dv/assert/nbr/fv_nbr_chk.sv
@@ -80,6 +81,7 @@ dv/tests/fv_venc_enc_src_test.sv
 dv/tests/fv_venc_enc_crop_test.sv
 dv/tests/fv_venc_enc_slice_test.sv
 dv/tests/fv_venc_enc_pan_test.sv
+dv/tests/fv_venc_enc_lat_test.sv
 dv/tests/fv_venc_enc_axi_test.sv
 dv/tests/fv_venc_enc_wrap_test.sv
 dv/tests/fv_venc_enc_dbf_test.sv
