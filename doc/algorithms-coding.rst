@@ -784,7 +784,9 @@ its first row's QP).
 Reset (IDR)
 -----------
 
-Every I frame is an IDR frame. At the dispatch of an IDR frame's first MB: VBUF = 0, N_DONE = 0,
+The rate state is reset at IDR frames only; a non-IDR I frame continues the channel's state
+like a P frame (with its own RC_QP_I and RC_TGT_I). At the dispatch of an IDR frame's first MB:
+VBUF = 0, N_DONE = 0,
 N_DISP = 0, SIZE_Q emptied, FIRST = 1. Sizes that later return from MBs of earlier frames are
 discarded (they carry the older frame tag). The first rows of the IDR frame therefore get RC_QP_I
 clamped to [RC_QP_MIN, RC_QP_MAX] (the initial QP). An aborted channel restarts with an IDR frame
@@ -821,6 +823,10 @@ in increasing first_mb_in_slice.
      - 3
      - 5
      - 0x65
+   * - non-IDR I slice
+     - 2
+     - 1
+     - 0x41
    * - P slice
      - 2
      - 1
@@ -1038,7 +1044,7 @@ Slice header (clause 7.3.3)
      - 0, 0
    * - adaptive_ref_pic_marking_mode_flag
      - u(1)
-     - P (nal_ref_idc 2)
+     - non-IDR I and P (nal_ref_idc 2)
      - 0
    * - slice_qp_delta
      - se(v)

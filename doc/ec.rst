@@ -378,9 +378,10 @@ row staging and joining), the slot, ring and slice-table layouts those of doc/fo
      - start codes and emulation prevention on a whole beat per cycle (prefix network),
        realignment into ring-aligned output beats
    * - ``fv_nal_ring``
-     - 326
+     - 340
      - ring writer: 256-byte block bursts from a two-bank burst buffer RAM, wraparound,
-       free-space check against RD_PTR, slice report after the last write response
+       free-space check against RD_PTR, discard of a dropped slice's blocks, stall event, slice
+       report after the last write response, offset return of a slice dropped after it
 
 Line counts include headers, port lists, declarations and comments; fv_nal_seq has about 370
 lines of logic, the others less.
@@ -435,10 +436,14 @@ The slice starts when need <= free, or when the ring is empty (free = S - 1: a s
 the ring by the rule of doc/formats.rst, bitstream ring). A frame slice (SLH = FRAME, real-time
 channels only) starts only on an empty ring. Otherwise the channel is passed over: its rows
 stay in staging and the arbiter moves to the next channel; ``nal_sch_stall`` is raised once per
-waiting slice (CH_STATUS.RING_STALL, interrupt RING_STALL). A started slice therefore never
-waits for ring space: fv_nal_ring's free-space check always passes, its own stall event is not
-used, and a full ring holds only its channel's packing (the requirement's channel switching)
-while other channels' packing and this channel's CAVLC into staging go on.
+waiting slice (CH_STATUS.RING_STALL, interrupt RING_STALL). A slice admitted by need <= free
+never waits for ring space, so a full ring holds only its channel's packing (the requirement's
+channel switching) while other channels' packing and this channel's CAVLC into staging go on.
+A slice admitted to an empty ring but larger than the ring (software broke the rule that a
+slice fits) reaches a burst that fv_nal_ring's free-space check holds: fv_nal_ring raises its
+stall event once (``nal_sch_stall``, the channel's RING_STALL), and since the packer serves one
+slice at a time, no other channel is packed until the channel's frame is aborted (CH_ABORT, or
+soft reset, which aborts every frame), which drops the slice (`Abort`_).
 
 Consequence for the context record (doc/formats.rst, context RAM): no slice is ever suspended,
 so the slice-state fields PK_SSTART, PK_ROWS, PK_SKIP, PK_QP, PK_ZEROS, PK_BITPOS, PK_ACC,
@@ -574,17 +579,72 @@ nothing outstanding, and the write responses need no routing tag. The report rea
 the record's response, and sch raises SLICE_DONE after it has taken WPTR (doc/sched.rst), so
 the record is in memory before the interrupt.
 
+The record write is issued under the slice's tag after the ring writer's drop decision, so the
+frame can be aborted (CH_ABORT, a bus error of another client of the frame, soft reset) between
+the two: the memory port then completes the write locally with FV_MRSP_DROP and writes nothing
+(doc/mem.rst, error routing), or it returns an error. fv_nal_stab therefore takes the record's
+response as part of the decision: any response other than FV_MRSP_OKAY makes the report
+ABT = 1 with WPTR = the slice's first offset, and ``stab_undo`` (one cycle, with the report's
+hand-over to the sequencer) returns fv_nal_ring's offset W of the channel to that first offset
+(the ring writer still holds it, no other slice having started). Nothing else the packer
+writes under a frame's tag follows the decision: the ring bursts all precede it (each
+response other than OKAY drops the slice, ``bsw_err`` of fv_nal).
+
 Abort
 ~~~~~
 
 A slice is dropped when a row of it is discarded (aborted tag, overflowed row), when a read of
-it or a ring write of it returned an error, or when ``sch_abort`` of its tag is set at the
-ring writer's report. A dropped slice is still completed through fv_nal_ring (the slice-end
-job closes it; mem drops the writes of the aborted tag), has no slice-table record and is
-reported with ABT = 1, so sch does not move CH_BS_WR_PTR. fv_nal_ring's ``ring_drop`` input,
-high at the slice-end job of a dropped slice, returns the ring writer's internal offset W to
-the slice's first offset, so the channel's next slice is written where the dropped one
-started and its WPTR never covers the dropped bytes.
+it or a ring write of it returned an error or FV_MRSP_DROP, when ``sch_abort`` of its tag is
+set at the ring writer's report, or when its slice-table record write returns anything but
+FV_MRSP_OKAY (`Slice done and slice table`_). A dropped slice is still completed through
+fv_nal_ring (the slice-end job closes it), has no slice-table record (or one that was not
+written) and is reported with ABT = 1, so sch does not move CH_BS_WR_PTR. fv_nal_ring's
+``ring_drop`` input is a level (fv_nal_seq: a discarded row or failed read of the slice, or
+``sch_abort`` of its tag; fv_nal: an error ring write response); fv_nal_ring keeps it in a
+flag of the slice from the first cycle it is seen. While the slice is marked dropped, every
+closed bank of the burst buffer that has not been issued is discarded instead of written
+(one cycle, no space check, no BSW request), so a dropped slice never waits for ring space; at
+the slice's end the report carries ring_sdn_drop = 1 and W returns to the slice's first offset,
+so the channel's next slice is written where the dropped one started and its WPTR never covers
+the dropped bytes. A burst already requested still completes with its beats and response.
+
+Ring-space wait. A slice larger than its ring (admitted to an empty ring) stops at a burst
+that the free space never holds, with the sequencer in one of the slice's states (the joiner
+and the slice-end job wait behind the ring writer) and no other channel packed. When ``sch_abort`` of its tag rises (CH_ABORT; soft
+reset, which aborts every frame in flight; a bus error of another client of the frame), the
+waiting bank is discarded in the next cycle and the slice drains as above: fv_nal_ep and
+fv_nal_join move one beat per cycle into banks that are discarded as they close, the join
+jobs of the slice's later rows are not issued (their rows are discarded), the slice-end job
+closes it, and fv_nal_stab reports it with ABT = 1. After a dropped slice's report, and after a
+discarded row of an aborted frame that is not the run's last, the sequencer stays on the
+channel when its next row record is queued (states Q_WAIT and Q_DISC go to Q_RD instead of the
+channel choice), so the run's remaining rows are discarded and its RUN_LAST row is reported
+(direct report, ABT = 1, RLAST = 1) before any other channel's slice starts; sch then retires
+the tag and completes the frame (doc/sched.rst, retirement). Then the round robin resumes.
+
+Bound of the ABORT_DONE time for that case (doc/registers.rst, abort sequence: T_AD = 400 +
+ceil(L / B) + 4 P + 16 R + 8 Q + 2 M core cycles), by the terms of the path, with every MB of
+the run out of the pipeline at the write:
+
+- the CH_ABORT write's crossing into the core (at most two PCLK cycles of the APB access, 10
+  core cycles, and the synchronizer and service, 4), the register copy's pulse, the cause and
+  ``sch_abort`` (3);
+- the slice's remaining bytes: at most ceil(L / B) + 1 ring beats at one per cycle, 4 cycles
+  per segment end in fv_nal_join (each I_PCM point, the carrier's mb_qp_delta and the body end
+  of each row: 4 P + 8 R), per row 7 cycles of record read and job issue and one staging read
+  round trip (M, counted once: reads of an aborted tag not yet issued complete locally in 2
+  cycles; a read already issued returns within M); the pipeline of fv_nal_join, fv_nal_bpk,
+  fv_nal_ep and fv_nal_ring (about 15 cycles), the slice report and its hand-over (3);
+- per remaining row of the run: record read, table lookup, slot-order free and the sequencer
+  steps (Q_RD, Q_RDW, Q_F, Q_ADR, Q_DISC: 5 cycles), the direct report of the last (3): 8 Q;
+- sch: retirement, the length steps and completion stages, the status write request (about
+  12 cycles), the status write's round trip (M), CH_DESC_TAIL and the ABORT_DONE event (about
+  5), its crossing to the register file (at most four PCLK cycles, 20 core cycles).
+
+The fixed parts add up to about 100 core cycles; the bound states 400 for them. It assumes
+that no other channel's slice is in the packer at the write, which holds while the aborted
+channel's slice waits (the packer serves one slice at a time). Not built: a suspension of the
+waiting slice that would let the other channels pack while it waits.
 
 Since slots are freed in slot order, each after its row record, the packer drains an aborted
 run only if every slot that sch assigned to it receives a record and the run's last record

@@ -190,7 +190,12 @@ Slice table
 When STAB_N > 0, hardware writes one 16-byte record per published slice *k* < STAB_N at
 ``STAB * 256 + 16 k``; slices beyond STAB_N are published without a record. Record *k* is
 written after the write responses of the slice's bytes and before that slice's SLICE_DONE
-interrupt; its own write response has returned before the interrupt is raised.
+interrupt; its own write response has returned before the interrupt is raised. A slice is
+published only when that response is OKAY: a record write that the memory port completes
+without writing it (the frame aborted in the meantime, or the soft-reset drain) or that returns
+an error drops the slice like any incomplete slice (not counted in SLICES and BYTE_COUNT,
+CH_BS_WR_PTR not moved, the packer's offset *W* back at the slice's first byte). So every
+published slice *k* < STAB_N has its record in memory.
 
 ======  ========  ===========================================================================
 Offset  Name      Content
@@ -357,16 +362,25 @@ Each channel writes its Annex B byte stream into one ring:
 - The packer writes at its internal offset *W* (context PK_WP), which runs ahead of WR_PTR by
   the bytes of the slice in progress. Free space is ``(RD_PTR - W - 1) mod S``. The packer starts
   a slice only when the free space holds the slice's byte bound (doc/ec.rst, NAL packer:
-  admission), or the ring is empty (frame slices: only an empty ring); a started slice's bursts
-  therefore always find space. A channel without room waits (``CH_STATUS.RING_STALL``, interrupt
-  RING_STALL) while other channels' packing, and this channel's CAVLC into staging, go on.
+  admission), or the ring is empty (frame slices: only an empty ring), and writes each burst
+  only when the free space holds it. A channel whose next slice is not admitted waits
+  (``CH_STATUS.RING_STALL``, interrupt RING_STALL) while other channels' packing, and this
+  channel's CAVLC into staging, go on. A slice started on an empty ring but larger than the ring
+  (against the rule below) waits for space inside the packer (RING_STALL too) that cannot come,
+  since RD_PTR cannot pass WR_PTR before the slice is published; the packer serves one slice at
+  a time, so while it waits no slice of any other channel is packed either (their CAVLC goes on
+  into staging until their slots are full). Only ``CH_ABORT`` of the channel or
+  ``CTRL.SOFT_RST`` ends that wait: the slice is then dropped like any slice of an aborted frame
+  (nothing of it published, WR_PTR unchanged, *W* back at its first byte) and the other
+  channels' packing resumes (doc/registers.rst, abort sequence).
 - Write bursts are at most 256 bytes and never cross a 256-byte boundary, so none crosses the
   ring end; a beat's unused bytes have their strobes low. The last beat of one slice and the
   first of the next may be the same beat, written twice with disjoint strobes.
 - Emulation prevention and start codes are produced on the byte sequence before addressing, so
   the ring wrap never changes them.
 - A slice must fit in the ring: *S* must exceed the largest slice in bytes (slices are
-  published whole). A stall with RD_PTR = WR_PTR can only end by CH_ABORT.
+  published whole). A stall with RD_PTR = WR_PTR can only end by CH_ABORT (or soft reset),
+  which drops the slice.
 
 Software sees slice boundaries in two ways: the slice table of the frame (record *k* gives
 offset and length of slice *k*), and ``CH_BS_WR_PTR`` read at each SLICE_DONE interrupt.

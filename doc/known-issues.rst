@@ -103,6 +103,12 @@ are not per-frame figures there.
 - ec: the packer does not suspend slices (no PK_* save and restore); it reserves ring space per
   slice, so a channel waits for space before its ring is full (group slices reserve three more
   rows at slot size; frame slices wait for an empty ring).
+- ec: a slice larger than its ring (admitted to an empty ring, against the rule of
+  doc/formats.rst, bitstream ring) holds the packing of every channel until CH_ABORT of its
+  channel or a soft reset drops it; there is no suspension of the waiting slice.
+- ec: the ABORT_DONE bound of doc/registers.rst (abort sequence, a slice waiting for ring space)
+  is derived from the RTL's structure; its fixed part (400 core cycles) is an estimate with
+  margin over the sum of the path's stages, not a count of every register on the path.
 - ec: fv_nal_join starts a row's staging reads only after the previous row's last chunk, so each
   row adds one read latency, and a row is packed only after its row record (no interface
   publishes vlc's written offset per slot, so the head row cannot stream while vlc writes it;

@@ -53,10 +53,11 @@ group (doc/architecture.rst, coding-order position), computed at FRM0 with the g
 
     q(0, r) = sum over d = 1..r of ( Min(d S, W) + [d S <= W - 1] )
 
-A tag is *fresh* from its channel's first request under it; an I frame is an IDR frame, and its
-FRM0 request resets the channel (VBUF = 0, N_DONE = 0, NB = 0 before the frame's base is taken,
-the channel's size queue emptied, FIRST = 1) and makes every other tag of the channel stale; a
-size report of a stale tag is discarded on arrival.
+A tag is *fresh* from its channel's first request under it; the FRM0 request of an IDR frame
+(IDR of its frame-parameter table entry, not the frame type: a non-IDR I frame resets nothing)
+resets the channel (VBUF = 0, N_DONE = 0, NB = 0 before the frame's base is taken, the channel's
+size queue emptied, FIRST = 1) and makes every other tag of the channel stale; a size report of a
+stale tag is discarded on arrival.
 
 Size reports
 ------------

@@ -217,6 +217,35 @@ Abort sequence
 Writing ``CH_ABORT`` while nothing of the channel is in flight clears ``CH_CTRL.EN`` and raises
 ``ABORT_DONE`` after the crossing. Other channels run on untouched throughout.
 
+The abort also ends a slice of the channel that waits for bitstream ring space inside the packer
+(a slice larger than its ring, doc/formats.rst, bitstream ring): the slice is dropped, the
+run's remaining rows are discarded and its run end is reported, so the abort completes and the
+other channels' packing, held behind that slice, resumes. Bound: when such a slice waits at
+the ``CH_ABORT`` write and every MB of the aborted run has already left the MB pipeline (vlc,
+dbf and nbr are done with it, so every row record of the run is in the packer), the
+``ABORT_DONE`` cause reaches the register file, which clears ``CH_ABORT.ABORT`` in that
+``PCLK`` cycle and sets ``CH_INT_STATUS.ABORT_DONE``, at most
+
+    T_AD = 400 + ceil(L / B) + 4 P + 16 R + 8 Q + 2 M
+
+core cycles after the first ``PCLK`` edge of the write's setup phase, where
+
+- L: bytes of the waiting slice's NAL units, SPS and PPS included, with start codes and
+  emulation prevention bytes (the LEN its slice-table record would have), B: bytes per memory
+  beat (16 multi-camera, 8 sensor-node);
+- P: I_PCM MBs of the slice, R: its MB rows, Q: rows of the aborted run after the slice;
+- M: the longest round trip of one memory-port request in that time, in core cycles, from the
+  client's request to its last read beat or its write response (one staging read of the
+  slice's rows issued before the abort, and the descriptor status write).
+
+doc/ec.rst (NAL packer, abort) derives the terms. For a one-row slice of three I_PCM MBs on a
+48x32 frame (L at most 1,300 bytes, P = 3, R = 1, Q = 1) and M at most 100 core cycles (an
+interconnect answering within 24 AXI cycles, without contention) T_AD is 718 core cycles
+multi-camera and 799 sensor-node. When the run's MBs are still in the pipeline at
+the write (the group's drain, doc/sched.rst, run end), the same bound holds from the arrival of
+the run's last row record in the packer, plus one slice of each other channel that the packer
+chooses before the aborted channel's remaining rows (round robin, at most one per channel).
+
 Bitstream ring consumption
 ==========================
 
@@ -235,7 +264,9 @@ software will read.
   waiting for space resumes.
 - When the ring is full the channel's packing stalls (``CH_STATUS.RING_STALL``, cause
   ``RING_STALL``); its CAVLC keeps writing row staging, so the channel still reaches its group
-  boundary and can be preempted. Nothing is lost or overwritten.
+  boundary and can be preempted. Nothing is lost or overwritten. A slice larger than the ring
+  stalls the packing of every channel until ``CH_ABORT`` of its channel (or soft reset) drops
+  it (doc/formats.rst, bitstream ring).
 - Writing ``CH_BS_SIZE`` (channel disabled and idle) clears both pointers.
 
 Soft reset
@@ -251,7 +282,11 @@ complete. Once the command processor and
 the memory port are idle, the block resets the core and AXI domains. The APB register file keeps its values,
 except that ``CTRL.EN`` and every ``CH_CTRL.EN`` are cleared and the core-domain registers return
 to their reset values (pointers, status, counters, timer). The bit reads 1 until the reset is
-complete. After it every channel has NEED_IDR set.
+complete. After it every channel has NEED_IDR set. Since every frame in flight is aborted, a
+slice that waits for bitstream ring space is dropped as in the abort sequence, and the slice-table
+record write of a slice being published completes without a write and drops that slice; the
+command processor and the memory port therefore always become idle and the soft reset always
+completes.
 
 Deadlines, timer and regulators
 ===============================
