@@ -83,15 +83,15 @@ Modules
      - four row contexts, bit packer, beat assembly, slot header and I_PCM point table, STGW
        writes, row-done order, MB sizes
    * - ``fv_nal_hdr``
-     - 365
+     - 367
      - SPS, PPS and slice header as (code, length) pairs, one syntax element per cycle
    * - ``fv_nal_ep``
-     - 89
-     - start codes and emulation prevention, one output byte per cycle
+     - 409
+     - start codes and emulation prevention, one beat per cycle
    * - ``fv_nal_ring``
-     - 294
+     - 340
      - ring writer: 256-byte block bursts, wraparound, free-space check against RD_PTR, stall
-       event, slice done after the last write response
+       event, discard of a dropped slice's blocks, slice done after the last write response
    * - ``fv_vlc_ctok``
      - table
      - Table 9-5 (coeff_token), generated
@@ -351,12 +351,12 @@ row staging and joining), the slot, ring and slice-table layouts those of doc/fo
      - Lines
      - Function
    * - ``fv_nal``
-     - 643
+     - 653
      - packer top: the blocks below, pair-source multiplexer (header pairs left aligned),
        NAL-unit and byte counts of the ring slice, client BSW multiplexer (ring bursts,
        slice-table record), record packing
    * - ``fv_nal_seq``
-     - 826
+     - 832
      - row queue, channel choice, admission, slice sequencer, join jobs, slot release, stall
        events, per-channel slot counter (STG_RD), slice index (SLICE_IDX) and ring offset
    * - ``fv_nal_join``
@@ -368,13 +368,14 @@ row staging and joining), the slot, ring and slice-table layouts those of doc/fo
      - fields to NAL unit beats (funnel shifter at the running bit offset), byte alignment,
        first and last marks
    * - ``fv_nal_stab``
-     - 164
-     - slice-table record write, slice-done record, direct reports of discarded run ends
+     - 179
+     - slice-table record write, its response in the drop decision, slice-done record, direct
+       reports of discarded run ends
    * - ``fv_nal_hdr``
-     - 365
+     - 367
      - SPS, PPS and slice header as (code, length) pairs, one syntax element per cycle
    * - ``fv_nal_ep``
-     - 402
+     - 409
      - start codes and emulation prevention on a whole beat per cycle (prefix network),
        realignment into ring-aligned output beats
    * - ``fv_nal_ring``
@@ -749,6 +750,18 @@ selected by plusargs of fv_nal_ut_env; ``<config>`` is multicam or sensor):
 - ``fv_nal_<config>_susp``: while the first channel's reader is held, the bytes written into its
   ring must reach within one beat of the ring size: a slice suspended at a full ring, not
   refused at admission (Admission above: not built).
+- ``fv_nal_<config>_rec_abort``: on every channel, frames 12 and 20 write a record for every
+  slice and are aborted at the request of one slice's record write, before the memory model
+  takes it, so the write completes with FV_MRSP_DROP: that slice must be reported with ABT = 1,
+  its record must stay untouched, the rest of the frame ends with the direct run-end report and
+  the channel's next published slice must start where the dropped one did (its WPTR and
+  bytes).
+- ``fv_nal_<config>_ring_abort``: the second channel's ring is 1,024 bytes and its frame 14
+  has a first (group) slice larger than the ring; 0 to 200 cycles after that slice's
+  ring-writer stall event (with beats of the slice written) the frame is aborted; the slice
+  must be reported dropped within 100 + 2 ceil(L / B) + 4 P + 16 R + 200 cycles of the abort
+  (the packer's part of the ABORT_DONE bound, `Abort`_, with the bench's beat gaps and
+  latencies), and every channel must then complete.
 
 Results (``make test`` lines, run on the beat-wide packer of this page): ``_err``, ``_en``,
 ``_rst`` and ``_wrap`` pass in both configurations, ``_ovf_first`` fails in both
@@ -779,8 +792,12 @@ across 4 KB and no BSW burst across a 256-byte boundary; WPTR inside the ring; e
 slice moves WPTR past the channel's previous published WPTR (0 after a CH_BS_SIZE write) by
 exactly its byte count (the slice-table LEN) modulo the ring size, with 1 to S - 1 bytes, and a
 dropped slice leaves it in place (the rule by which sched sums the slices of a frame into
-BYTE_COUNT, doc/sched.rst, retirement); cover points on stalls, back-pressure, dropped slices
-and alignment pairs.
+BYTE_COUNT, doc/sched.rst, retirement); no slice published after a ring write response or a
+slice-table record response of it other than OKAY (a_pub_ring_ok, a_pub_rec_ok); no
+ring-space wait and no ring burst issued while ``sch_abort`` of the slice's tag is set
+(a_wait_abort, a_issue_abort); the two stall sources never in the same cycle; cover points on
+stalls (both sources), back-pressure, dropped slices, discarded banks, record writes not
+written and alignment pairs.
 
 Verification
 ------------

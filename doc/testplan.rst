@@ -324,6 +324,16 @@ The hardest units have testbenches of their own; expected values come from the r
        ``fv_nal_<config>_tput_target``, ``fv_nal_<config>_susp`` (config multicam, sensor)
      - cmd
      - registered
+   * - NAL packer drops after the ring writer's report and at a ring-space wait: a frame
+       aborted at the request of a slice-table record write; a slice larger than its ring
+       aborted while it waits for space
+     - the record write completed with FV_MRSP_DROP drops its slice (ABT = 1, record untouched,
+       the next slice written where it started); the waiting slice's dropped report within the
+       packer's part of the ABORT_DONE bound (doc/ec.rst, abort), the other channels complete;
+       checker properties a_pub_rec_ok, a_pub_ring_ok, a_wait_abort, a_issue_abort
+     - ``fv_nal_<config>_rec_abort``, ``fv_nal_<config>_ring_abort`` (config multicam, sensor)
+     - cmd
+     - registered
    * - Command processor against the specification: coding order and every MB header field,
        group-start events, row QP requests, table entries, descriptor fetch and checks, status
        areas, EDF and WRR, preemption and resumption, abort, bus-error abort, staging

@@ -4,7 +4,8 @@
 //   for them, slice header, joined row data, emulation prevention, start codes) and writes
 //   them into the channel's bitstream ring; then the slice-table record, the slice-done
 //   report and the slot releases. Slices are admitted against ring space, so a full ring
-//   stalls only its own channel. Structure: fv_nal_seq (row queues, choice, admission, slice
+//   stalls only its own channel (a slice larger than its ring holds the packer until its
+//   frame's abort drops it). Structure: fv_nal_seq (row queues, choice, admission, slice
 //   order) -> fv_nal_hdr / fv_nal_join (fields) -> fv_nal_bpk (NAL unit beats) -> fv_nal_ep
 //   (ring-aligned beats) -> fv_nal_ring (client BSW) -> fv_nal_stab (slice table, sdn).
 // Latency: row record to the first pair of its slice about 15 cycles plus the staging read
@@ -258,6 +259,9 @@ module fv_nal #(
   wire [    FV_RING_W-1:0] sd_done_wptr;
   wire                     sd_done_drop;
   wire                     st_own;
+  wire                     stab_undo;  // the reported slice's record was not written
+  wire                     seq_stall_valid;  // admission stall event
+  wire [      FV_CH_W-1:0] seq_stall_ch;
   wire                     st_aw_valid;
   wire [FV_MEM_ADDR_W-1:0] st_aw_addr;
   wire                     st_w_valid;
@@ -358,8 +362,8 @@ module fv_nal #(
     .nal_sch_free_valid (nal_sch_free_valid),
     .nal_sch_free_ch    (nal_sch_free_ch),
     .nal_sch_free_slot  (nal_sch_free_slot),
-    .nal_sch_stall_valid(nal_sch_stall_valid),
-    .nal_sch_stall_ch   (nal_sch_stall_ch)
+    .nal_sch_stall_valid(seq_stall_valid),
+    .nal_sch_stall_ch   (seq_stall_ch)
   );
 
   fv_nal_hdr u_hdr (
@@ -545,6 +549,7 @@ module fv_nal #(
     .ring_in_nb      (ep_out_nb),
     .ring_in_last    (ep_out_last),
     .ring_drop       (seq_drop || bsw_err),
+    .ring_undo       (stab_undo),
     .ring_aw_valid   (ring_aw_valid),
     .ring_aw_ready   (bsw_mem_aw_ready && !st_own),
     .ring_aw_addr    (ring_aw_addr),
@@ -609,6 +614,8 @@ module fv_nal #(
     .st_w_data        (st_w_data),
     .st_w_last        (st_w_last),
     .st_b_valid       (mem_bsw_b_valid && st_own),
+    .st_b_ok          (mem_bsw_b_resp == FV_MRSP_OKAY),
+    .st_undo          (stab_undo),
     .nal_sch_sdn_valid(nal_sch_sdn_valid),
     .nal_sch_sdn_ready(nal_sch_sdn_ready),
     .nal_sch_sdn_data (nal_sch_sdn_data),
@@ -633,11 +640,15 @@ module fv_nal #(
   assign bsw_mem_w_strb = st_own ? {FV_MEM_STRB_W{1'b1}} : ring_w_strb;
   assign bsw_mem_w_last = st_own ? st_w_last : ring_w_last;
 
+  // Ring stall: the sequencer's at admission (no slice in progress) or the ring writer's inside
+  // a slice larger than the ring; the two never fall in the same cycle, since the sequencer
+  // checks admission only while the ring writer holds no slice
+  assign nal_sch_stall_valid = seq_stall_valid || ring_stall_valid;
+  assign nal_sch_stall_ch = ring_stall_valid ? ring_stall_ch : seq_stall_ch;
+
   // Deliberately unread: table valid bits (a row's entry is valid while its rows are in the
   // packer), the burst-last flag (beats are counted), the ring's copies of the slice's channel
-  // and tag, its stall event (admission makes it unreachable; fv_nal_seq reports stalls), the
-  // drop flag of the done event
-  wire unused_nal = |{sch_ftab_vld, mem_stgr_r_last, ring_sdn_ch, ring_sdn_ftag, sd_done_drop,
-                     ring_stall_valid, ring_stall_ch};
+  // and tag
+  wire unused_nal = |{sch_ftab_vld, mem_stgr_r_last, ring_sdn_ch, ring_sdn_ftag};
 
 endmodule

@@ -6,11 +6,12 @@
 //   per 256-byte aligned block of the ring (never across a 256-byte boundary, so never across
 //   the ring end) in two banks of a burst buffer RAM: one bank fills while the other is
 //   written. A burst of n bytes is issued only when n <= (RD_PTR - W_burst - 1) mod S; while
-//   it waits, the channel's stall event is raised once. After the write response of the
-//   slice's last burst, the slice is reported (ring_sdn_*) with the offset after its last byte
-//   (the new CH_BS_WR_PTR); when ring_drop is high at that point the slice is discarded: W
-//   returns to the slice's first offset, and the report carries that offset and
-//   ring_sdn_drop = 1. ring_st_lane is the byte lane of the offered slice's first offset.
+//   it waits, the channel's stall event is raised once. From the first cycle ring_drop is seen
+//   the slice is dropped: closed banks not yet issued are discarded without a request or a
+//   space check. After the write response of the slice's last burst, the slice is reported
+//   (ring_sdn_*) with the offset after its last byte (the new CH_BS_WR_PTR); a dropped slice
+//   returns W to its first offset and reports that offset with ring_sdn_drop = 1; ring_undo
+//   after a report returns W there too. ring_st_lane: lane of the offered slice's first byte.
 // Throughput: one beat per cycle in; a burst of k beats goes out in k + 2 cycles (its request
 //   follows the previous burst's last beat). Latency: slice done one cycle after its last write
 //   response.
@@ -47,6 +48,7 @@ module fv_nal_ring #(
   input  wire [             4:0] ring_in_nb,        // bytes in the beat
   input  wire                    ring_in_last,      // last beat of the slice
   input  wire                    ring_drop,         // level: discard the slice in progress
+  input  wire                    ring_undo,         // pulse: the reported slice was dropped
   // Memory-port client BSW
   output wire                    ring_aw_valid,     // write request offered
   input  wire                    ring_aw_ready,     // request taken
@@ -97,6 +99,7 @@ module fv_nal_ring #(
   reg  [ PTR_W-1:0] sl_w;  // offset of the next byte
   reg  [ PTR_W-1:0] sl_w0;  // offset of the slice's first byte
   reg               sl_ended;  // last beat taken, waiting for responses
+  reg               sl_dq;  // ring_drop has been seen during the slice
   // Banks of the burst buffer (one 256-byte block each)
   reg  [       1:0] bk_any;  // the bank holds bytes
   reg  [       1:0] bk_full;  // the bank is closed (block end or slice end)
@@ -145,8 +148,10 @@ module fv_nal_ring #(
   wire [PTR_W-1:0] free_raw = rd_sel - is_off - 1'b1;
   wire [PTR_W-1:0] free_b = (rd_sel > is_off) ? free_raw : (free_raw + sl_size);
   wire space_ok = ({{(PTR_W - 9) {1'b0}}, bk_bytes[ib]} <= free_b);
-  wire wait_sp = bk_full[ib] && !is_aw && !space_ok;
-  wire issue = bk_full[ib] && !is_aw && space_ok;
+  wire sl_drop = ring_drop || sl_dq;  // the slice is dropped
+  wire wait_sp = bk_full[ib] && !is_aw && !space_ok && !sl_drop;
+  wire issue = bk_full[ib] && !is_aw && space_ok && !sl_drop;
+  wire discard = bk_full[ib] && !is_aw && sl_drop;  // a dropped slice's bank: no burst
   wire beat_take = ring_w_valid && ring_w_ready;
   wire burst_done;
   wire rd_en = is_aw && (rd_left != 6'd0) && (!rv || beat_take);
@@ -166,6 +171,7 @@ module fv_nal_ring #(
     if (!rst_n) begin
       sl_active <= 1'b0;
       sl_ended  <= 1'b0;
+      sl_dq     <= 1'b0;
       for (ci = 0; ci < NUM_CH; ci = ci + 1) wp_q[ci] <= {PTR_W{1'b0}};
     end else begin
       for (ci = 0; ci < NUM_CH; ci = ci + 1) begin
@@ -180,8 +186,13 @@ module fv_nal_ring #(
         // all bursts written and answered: publish
         sl_active   <= 1'b0;
         sl_ended    <= 1'b0;
-        wp_q[sl_ch] <= ring_drop ? sl_w0 : sl_w;
+        wp_q[sl_ch] <= sl_drop ? sl_w0 : sl_w;
+      end else if (ring_undo) begin
+        // the slice-table record of the reported slice was not written
+        wp_q[sl_ch] <= sl_w0;
       end
+      if (sl_take) sl_dq <= 1'b0;
+      else if (sl_active && ring_drop) sl_dq <= 1'b1;
     end
   end
 
@@ -211,7 +222,7 @@ module fv_nal_ring #(
         bk_full[wb] <= by_blk_end || ring_in_last;
         if (by_blk_end || ring_in_last) wb <= !wb;
       end
-      if (burst_done) begin
+      if (burst_done || discard) begin
         bk_any[ib]  <= 1'b0;
         bk_full[ib] <= 1'b0;
         ib          <= !ib;
@@ -257,6 +268,8 @@ module fv_nal_ring #(
       if (issue) begin
         is_aw   <= 1'b1;
         aw_done <= 1'b0;
+        stall_q <= 1'b0;
+      end else if (discard) begin
         stall_q <= 1'b0;
       end else if (burst_done) begin
         is_aw <= 1'b0;
@@ -319,8 +332,8 @@ module fv_nal_ring #(
     if (sl_fin) begin
       ring_sdn_ch   <= sl_ch;
       ring_sdn_ftag <= sl_ftag;
-      ring_sdn_wptr <= ring_drop ? sl_w0 : sl_w;
-      ring_sdn_drop <= ring_drop;
+      ring_sdn_wptr <= sl_drop ? sl_w0 : sl_w;
+      ring_sdn_drop <= sl_drop;
     end
   end
 

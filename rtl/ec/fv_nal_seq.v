@@ -9,6 +9,7 @@
 //   join job (fv_nal_join) with ue(pend + LEAD) and se(ROW_QP - qp_prev), all-skipped rows
 //   added to pend, then the slice-end job; the sequencer waits for the slice-done report.
 //   Rows of aborted frames (or overflowed rows) are discarded; a slice with one is dropped.
+//   After a drop the channel's next queued row is served before the channel choice.
 // Latency: a row record to its choice 1 cycle, to admission 9 cycles; per row 4 cycles of
 //   record read and job issue.
 // Handshakes: vlc_nal_row is always ready; valid/ready on jobs, header requests, ring slice
@@ -277,6 +278,7 @@ module fv_nal_seq #(
   localparam [4:0] Q_ADR = 5'd19;  // slot address, body offset
   localparam [4:0] Q_JOB = 5'd20;  // row job offered
   localparam [4:0] Q_ENDW = 5'd21;  // slice-end job offered
+  localparam [4:0] Q_STAY = 5'd22;  // after a drop: the channel's next row if it is queued
   localparam [1:0] HK_SPS = 2'd0;
   localparam [1:0] HK_PPS = 2'd1;
   localparam [1:0] HK_SLICE = 2'd2;
@@ -591,10 +593,14 @@ module fv_nal_seq #(
         Q_NEXT:  if (head_vld[ch_q]) st <= Q_RD;
         Q_END:   st <= Q_ENDW;
         Q_ENDW:  if (jb_ready) st <= Q_WAIT;
-        Q_WAIT:  if (sd_done_valid) st <= Q_IDLE;
+        // After a dropped slice or a discarded row of an aborted frame the channel is served
+        // again while its next row is queued, so an aborted run's rows are discarded and its
+        // run end reported before another channel's slice starts
+        Q_WAIT:  if (sd_done_valid) st <= sd_done_drop ? Q_STAY : Q_IDLE;
         Q_DISC: begin
-          if (free_now) st <= r_flg[FV_RWF_RUN_LAST] ? Q_DR : Q_IDLE;
+          if (free_now) st <= r_flg[FV_RWF_RUN_LAST] ? Q_DR : f_abt ? Q_STAY : Q_IDLE;
         end
+        Q_STAY:  st <= head_vld[ch_q] ? Q_RD : Q_IDLE;
         Q_DR:    if (dr_ready) st <= Q_IDLE;
         default: st <= Q_IDLE;
       endcase
@@ -817,9 +823,9 @@ module fv_nal_seq #(
   end
 
 
-  // Deliberately unread: the row's END_QP (the packer tracks qp_prev itself), the done event's
-  // drop flag (its offset is already the right one), table fields other packer stages use
-  wire unused_seq = |{vlc_nal_row_data[FV_ROWR_ENDQP_LSB+:FV_ROWR_ENDQP_W], sd_done_drop, ftb,
+  // Deliberately unread: the row's END_QP (the packer tracks qp_prev itself), table fields
+  // other packer stages use
+  wire unused_seq = |{vlc_nal_row_data[FV_ROWR_ENDQP_LSB+:FV_ROWR_ENDQP_W], ftb,
                       body_q[9:8], body_w3[1:0],
                       wmb_x[FV_MBCNT_W]};
 

@@ -3,8 +3,10 @@
 //   record (doc/formats.rst, slice table: RING_OFS, LEN, MB, INFO) at STAB + 16 k when the
 //   slice was not dropped and k < STAB_N, waits for its write response, then offers the
 //   slice-done record (FV_SDN: CH, TAG, WPTR, RLAST, ABT) to sch and pulses sd_done when sch
-//   has taken it. A direct request (a run end whose rows were all discarded) is reported with
-//   ABT = 1 and RLAST = 1 without a record.
+//   has taken it. A record response other than OKAY (the frame aborted after the ring report:
+//   FV_MRSP_DROP, or an error) drops the slice: ABT = 1, WPTR = its first offset, and a
+//   st_undo pulse returns the ring writer's offset. A direct request (a run end whose rows
+//   were all discarded) is reported with ABT = 1 and RLAST = 1 without a record.
 // Latency: record request 1 cycle after the ring report; slice-done record 1 cycle after the
 //   record's write response (or after the ring report without a record).
 // Handshakes: valid/ready on rs_* (ring report), dr_* (direct request), the BSW request and
@@ -57,6 +59,8 @@ module fv_nal_stab #(
   output wire [DATA_W-1:0] st_w_data,          // beat
   output wire              st_w_last,          // last beat
   input  wire              st_b_valid,         // event: the record's write response
+  input  wire              st_b_ok,            // the response is FV_MRSP_OKAY
+  output reg               st_undo,            // pulse: the record failed, return W
   // Slice done (to sch)
   output reg               nal_sch_sdn_valid,  // record offered
   input  wire              nal_sch_sdn_ready,  // record taken
@@ -69,6 +73,8 @@ module fv_nal_stab #(
 
   localparam integer NB = 128 / DATA_W;  // beats of a record (1 or 2)
   localparam [0:0] NB_LAST = NB[0:0] - 1'b1;  // index of the record's last beat
+  localparam integer ABT_B = SDN_W - 1;  // FV_SDN bit ABT
+  localparam integer WP_LSB = CH_W + FTAG_W;  // FV_SDN field WPTR
 
   generate
     if ((DATA_W != 128) && (DATA_W != 64)) begin : g_bad_data_w
@@ -90,6 +96,7 @@ module fv_nal_stab #(
   reg          beat;  // beat of the record being sent
   reg          from_ring;  // the report is the ring writer's
   wire         rec_on = !rs_drop && (sl_k < sl_stabn);
+  wire         rec_bad = (st == T_B) && st_b_valid && !st_b_ok;  // record not written
 
   assign rs_ready    = (st == T_IDLE);
   assign dr_ready    = (st == T_IDLE) && !rs_valid;
@@ -110,8 +117,10 @@ module fv_nal_stab #(
       st                <= T_IDLE;
       nal_sch_sdn_valid <= 1'b0;
       sd_done_valid     <= 1'b0;
+      st_undo           <= 1'b0;
     end else begin
       sd_done_valid <= 1'b0;
+      st_undo       <= rec_bad;
       case (st)
         T_IDLE: begin
           if (rs_valid) begin
@@ -156,6 +165,12 @@ module fv_nal_stab #(
     end else if ((st == T_IDLE) && dr_valid) begin
       from_ring        <= 1'b0;
       nal_sch_sdn_data <= {1'b1, 1'b1, dr_wptr, dr_tag, dr_ch};
+    end else if (rec_bad) begin
+      // the slice is dropped after the ring report: its first offset, ABT = 1
+      nal_sch_sdn_data[ABT_B]         <= 1'b1;
+      nal_sch_sdn_data[WP_LSB+:PTR_W] <= sl_ofs;
+      sd_done_wptr                    <= sl_ofs;
+      sd_done_drop                    <= 1'b1;
     end
     if (st == T_AW) beat <= 1'b0;
     else if ((st == T_W) && st_w_ready) beat <= beat + 1'b1;

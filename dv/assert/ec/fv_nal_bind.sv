@@ -1,5 +1,6 @@
 // fv_nal_bind: binds the NAL packer checker to every instance of fv_nal. The internal streams
-// (jobs, header requests, pairs, bytes, ring slice start) are nets of fv_nal's own scope.
+// (jobs, header requests, pairs, bytes, ring slice start) are nets of fv_nal's own scope; the
+// ring writer's wait, issue and discard are nets of its instance u_ring.
 bind fv_nal fv_nal_chk #(
   .NUM_CH(NUM_CH),
   .CH_W  (FV_CH_W),
@@ -12,7 +13,8 @@ bind fv_nal fv_nal_chk #(
   .DATA_W(FV_MEM_DATA_W),
   .SDN_W (FV_SDN_W),
   .PTR_W (FV_RING_W),
-  .TAG_W (FV_TAG_W)
+  .TAG_W (FV_TAG_W),
+  .TAG_N (FV_TAG_N)
 ) u_fv_nal_chk (
   .clk                (clk),
   .rst_n              (rst_n),
@@ -42,6 +44,15 @@ bind fv_nal fv_nal_chk #(
   .bsw_mem_w_strb     (bsw_mem_w_strb),
   .bsw_mem_w_last     (bsw_mem_w_last),
   .mem_bsw_b_valid    (mem_bsw_b_valid),
+  .mem_bsw_b_resp     (mem_bsw_b_resp),
+  .st_own             (st_own),
+  .sch_abort          (sch_abort),
+  .sl_tag             (sl_tag),
+  .ring_wait          (u_ring.wait_sp),
+  .ring_issue         (u_ring.issue),
+  .ring_discard       (u_ring.discard),
+  .seq_stall_valid    (seq_stall_valid),
+  .ring_stall_valid   (ring_stall_valid),
   .jb_valid           (jb_valid),
   .jb_ready           (jb_ready),
   .jb_end             (jb_end),

@@ -1,7 +1,8 @@
 // fv_nal_chk: bound checker of the NAL packer fv_nal (handshakes of its external and internal
 // streams, slot ownership of the row records and releases, memory-port burst rules, slice-done
-// records, the write pointer's advance per published slice). Rules on inputs check the neighbor
-// unit; rules on outputs and internal streams check fv_nal.
+// records, the write pointer's advance per published slice, no slice published after a write
+// of it that was not written, no ring-space wait or burst under its frame's abort). Rules on
+// inputs check the neighbor unit; rules on outputs and internal streams check fv_nal.
 module fv_nal_chk #(
   parameter int NUM_CH = 8,    // channels
   parameter int CH_W   = 3,    // channel index width
@@ -14,7 +15,8 @@ module fv_nal_chk #(
   parameter int DATA_W = 128,  // memory-port data width
   parameter int SDN_W  = 8,    // FV_SDN_W
   parameter int PTR_W  = 28,   // ring offset width (FV_SDN_WPTR after CH and TAG)
-  parameter int TAG_W  = 2     // frame tag width
+  parameter int TAG_W  = 2,    // frame tag width
+  parameter int TAG_N  = 4     // frame tags
 ) (
   input logic                    clk,
   input logic                    rst_n,
@@ -48,6 +50,17 @@ module fv_nal_chk #(
   input logic [    DATA_W/8-1:0] bsw_mem_w_strb,
   input logic                    bsw_mem_w_last,
   input logic                    mem_bsw_b_valid,
+  input logic [             1:0] mem_bsw_b_resp,
+  // Slice-table record owner of BSW, frame aborts, the slice's tag, ring writer and stall
+  // sources
+  input logic                    st_own,
+  input logic [       TAG_N-1:0] sch_abort,
+  input logic [       TAG_W-1:0] sl_tag,
+  input logic                    ring_wait,
+  input logic                    ring_issue,
+  input logic                    ring_discard,
+  input logic                    seq_stall_valid,
+  input logic                    ring_stall_valid,
   // Internal streams: jobs, header requests, pairs, bytes, ring slice start
   input logic                    jb_valid,
   input logic                    jb_ready,
@@ -313,6 +326,35 @@ module fv_nal_chk #(
   assert property (sdn_pub |-> (sdn_s != 0) && (64'(sl_len) == sdn_adv) && (sl_len != 32'd0) &&
                    (64'(sl_len) < sdn_s));
 
+  // A slice is published only if every ring write response and its slice-table record's
+  // response since its start were OKAY (FV_MRSP_DROP means the write was not done)
+  logic ring_bad;  // a ring write response of the current slice was not OKAY
+  logic rec_bad;  // the record write response of the current slice was not OKAY
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_bad <= 1'b0;
+      rec_bad  <= 1'b0;
+    end else begin
+      if (ring_st_valid && ring_st_ready) ring_bad <= 1'b0;
+      else if (mem_bsw_b_valid && !st_own && (mem_bsw_b_resp != 2'd0)) ring_bad <= 1'b1;
+      if (ring_st_valid && ring_st_ready) rec_bad <= 1'b0;
+      else if (mem_bsw_b_valid && st_own && (mem_bsw_b_resp != 2'd0)) rec_bad <= 1'b1;
+    end
+  end
+  a_pub_ring_ok :
+  assert property (sdn_pub |-> !ring_bad);
+  a_pub_rec_ok :
+  assert property (sdn_pub |-> !rec_bad);
+  // An aborted frame's slice never waits for ring space and issues no ring burst: the wait
+  // ends in the cycle sch_abort of its tag is seen
+  a_wait_abort :
+  assert property (ring_wait |-> !sch_abort[sl_tag]);
+  a_issue_abort :
+  assert property (ring_issue |-> !sch_abort[sl_tag]);
+  // The two stall sources (admission, ring writer) never report in the same cycle
+  a_stall_one :
+  assert property (!(seq_stall_valid && ring_stall_valid));
+
   // Cover: ring stall, back-pressure on the outputs and the read data, dropped slices
   c_stall :
   cover property (nal_sch_stall_valid);
@@ -326,5 +368,12 @@ module fv_nal_chk #(
   cover property (nal_sch_sdn_valid && nal_sch_sdn_data[SDN_W-1]);
   c_align :
   cover property (jp_valid && jp_ready && jp_align && !jp_last);
+  // Cover: a dropped slice's bank discarded, a ring-writer stall, a record not written
+  c_discard :
+  cover property (ring_discard);
+  c_ring_stall :
+  cover property (ring_stall_valid);
+  c_rec_bad :
+  cover property (mem_bsw_b_valid && st_own && (mem_bsw_b_resp != 2'd0));
 
 endmodule

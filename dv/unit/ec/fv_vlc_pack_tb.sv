@@ -189,6 +189,7 @@ module fv_vlc_pack_tb;
     .ring_in_nb      (ep_out_nb),
     .ring_in_last    (ep_out_last),
     .ring_drop       (1'b0),
+    .ring_undo       (1'b0),
     .ring_aw_valid   (pif.bs_aw_valid),
     .ring_aw_ready   (pif.bs_aw_ready),
     .ring_aw_addr    (pif.bs_aw_addr),

@@ -31,7 +31,15 @@
 //   within the ring slices and sustained (from each slice's fifth beat, slices of 64 beats and
 //   more); with +tput_target the sustained figure must reach one beat per cycle (doc/ec.rst);
 // +ring_fill: while the first channel's reader is held, its ring must fill to less than one
-//   beat of free space (a slice suspended at a full ring, not refused at admission).
+//   beat of free space (a slice suspended at a full ring, not refused at admission);
+// +rec_abort: on every channel, frames 12 and 20 are aborted at the request of one slice's
+//   slice-table record write (FV_MRSP_DROP): that slice must be reported dropped, its record
+//   untouched, and the channel's next slice written where it started;
+// +ring_abort: the second channel's ring is 1,024 bytes and its frame 14 has a first slice
+//   larger than the ring; the frame is aborted 0 to 200 cycles after that slice's ring-writer
+//   stall (a stall event with beats of the slice written); the slice must be reported dropped
+//   within the packer's part of the ABORT_DONE bound (doc/ec.rst, abort), the other channels
+//   must then complete.
 class fv_nal_ut_env;
   localparam longint unsigned WATCHDOG = 64'd8000000;  // cycles
   localparam longint unsigned PROGRESS = 64'd400000;  // cycles without a slice report
@@ -67,6 +75,17 @@ class fv_nal_ut_env;
   bit opt_tput;
   bit opt_tput_target;
   bit opt_fill;
+  bit opt_rabt;
+  bit opt_rwait;
+  int n_rabt;  // record writes aborted
+  // Ring-wait abort: channel, frame, state, cycle of the abort and the drain bound
+  fv_nal_ut_chan rw_chan;
+  fv_nal_ut_frame rw_frame;
+  int rw_st;
+  longint unsigned rw_due;
+  longint unsigned rw_t;
+  longint unsigned rw_bound;
+  longint unsigned rw_cycles;
   longint unsigned t_phase;  // cycle of the last reset release
   // Reset under traffic: the cycle from which it may come, whether it came, the state then
   longint unsigned reset_at;
@@ -124,6 +143,16 @@ class fv_nal_ut_env;
     opt_tput            = $test$plusargs("tput");
     opt_tput_target     = $test$plusargs("tput_target");
     opt_fill            = $test$plusargs("ring_fill");
+    opt_rabt            = $test$plusargs("rec_abort");
+    opt_rwait           = $test$plusargs("ring_abort");
+    n_rabt              = 0;
+    rw_chan             = null;
+    rw_frame            = null;
+    rw_st               = 0;
+    rw_due              = 0;
+    rw_t                = 0;
+    rw_bound            = 0;
+    rw_cycles           = 0;
     if ($test$plusargs("decerr")) mem.err_resp = FV_MRSP_DECERR;
     if (opt_tput) begin
       with_abort        = 1'b0;
@@ -209,6 +238,80 @@ class fv_nal_ut_env;
     f.drop_from(f.werr_slice);
     n_werr++;
     return 1'b1;
+  endfunction
+
+  // The record-abort plan: the request of slice rabt_slice's slice-table record write aborts
+  // the frame before the memory port takes it (as sch does on an abort in that window), so
+  // the write completes with FV_MRSP_DROP; the owed reports change with it.
+  function void rec_abort(bit [FV_MRQ_W-1:0] d);
+    longint unsigned a;
+    int              tag;
+    fv_nal_ut_frame  f;
+    a   = longint'(d[FV_MRQ_ADDR_LSB+:FV_MRQ_ADDR_W]);
+    tag = int'(d[FV_MRQ_TAG_LSB+:FV_MRQ_TAG_W]);
+    f   = sb.tag_frame[tag];
+    if (f == null || f.tag != tag || !f.with_rabt || f.rabt_done || f.aborted) return;
+    if (a != f.stab + longint'(16 * f.rabt_slice)) return;
+    f.rabt_done        = 1'b1;
+    f.aborted          = 1'b1;
+    vif.sch_abort[tag] = 1'b1;
+    f.drop_from(f.rabt_slice);
+    n_rabt++;
+  endfunction
+
+  // The ring-wait plan: 0 to 200 cycles after the ring-writer stall of the frame's slice 0 (a
+  // stall event of the channel while beats of its ring slice have been written) the frame is
+  // aborted; the slice's dropped report must follow within the packer's part of the ABORT_DONE
+  // bound: 100 + 2 ceil(L / B) + 4 P + 16 R + 2 M cycles (the beats at half rate for the bench's
+  // gaps, M = 100 for its read and write latencies).
+  function void ring_wait_step();
+    fv_nal_ut_chan  c;
+    fv_nal_ut_frame f;
+    int             np;
+    int             nb;
+    c = rw_chan;
+    f = rw_frame;
+    if (c == null || f == null) return;
+    case (rw_st)
+      0:
+      if (vif.stall_q && int'(vif.stall_ch_q) == c.ch && !c.done() && c.frames[c.fi_rep] == f &&
+          c.si_rep == 0 && tp_open[c.ch]) begin
+        rw_due = now + 64'($urandom_range(0, 200));
+        rw_st  = 1;
+      end
+      1:
+      if (now >= rw_due) begin
+        np = 0;
+        for (int y = 0; y < f.slices[0].rows; y++) np += f.rows[y].pcm.size();
+        nb                   = (f.slices[0].bytes.size() + UT_BEAT_B - 1) / UT_BEAT_B;
+        nb                   = 100 + 2 * nb + 4 * np + 16 * f.slices[0].rows + 2 * 100;
+        rw_bound             = longint'(nb);
+        vif.sch_abort[f.tag] = 1'b1;
+        f.aborted            = 1'b1;
+        f.drop_from(0);
+        rw_t  = now;
+        rw_st = 2;
+      end
+      2:
+      if (vif.sdn_fire_q && int'(vif.sdn_data_q[FV_SDN_CH_LSB+:FV_SDN_CH_W]) == c.ch) begin
+        rw_cycles = now - rw_t;
+        rw_st     = 3;
+        $display("ring-wait abort: ch %0d slice of %0d bytes (ring %0d) dropped %0d cycles %s",
+                 c.ch, f.slices[0].bytes.size(), c.ring_size, rw_cycles,
+                 $sformatf("after the abort (bound %0d)", rw_bound));
+        if (!vif.sdn_data_q[FV_SDN_ABT_LSB])
+          fv_ut_report::error("ring-wait abort: the waiting slice was not reported dropped");
+        if (rw_cycles > rw_bound)
+          fv_ut_report::error($sformatf(
+                              "ring-wait abort: dropped report %0d cycles after the abort, %s",
+                              rw_cycles,
+                              $sformatf(
+                                "bound %0d", rw_bound
+                              )
+                              ));
+      end
+      default: ;
+    endcase
   endfunction
 
   function bit slot_held(int ch, int s);
@@ -310,7 +413,8 @@ class fv_nal_ut_env;
   endfunction
 
   function fv_nal_ut_chan make_chan(int ch, int wmb, int hmb, bit cls, int ring, int nfr,
-                                    int abort_fr, int err_fr, int ovf_fr = -1, bit en = 1'b0);
+                                    int abort_fr, int err_fr, int ovf_fr = -1, bit en = 1'b0,
+                                    bit rwait = 1'b0);
     fv_nal_ut_chan  c;
     fv_nal_ut_frame f;
     int             fnum;
@@ -386,7 +490,22 @@ class fv_nal_ut_env;
       // emulation-prevention sequence straddles the ring end, for the first two such frames.
       // With +wrap_bins, frames that wrap are drawn again (at most 300 times) until they reach a
       // ring-end position inside a start code or an emulation-prevention sequence not yet reached.
-      for (int t = 0; t < 300; t++) begin
+      // Ring-wait plan: a group slice first, redrawn until it is larger than the ring
+      if (rwait && i == 14) begin
+        f.slh        = UT_SLH_GROUP;
+        f.with_rwait = 1'b1;
+        st           = 0;
+        wr           = 0;
+        for (int t = 0; t < 300; t++) begin
+          f.gen(body_cap, 1 << 24, 1'b0);
+          if (f.slices[0].bytes.size() >= ring + 64) break;
+        end
+        if (f.slices[0].bytes.size() < ring + 64)
+          $fatal(1, "fv_nal_ut_env: no first slice larger than the ring of %0d bytes", ring);
+        rw_chan  = c;
+        rw_frame = f;
+      end
+      for (int t = 0; t < 300 && !f.with_rwait; t++) begin
         st = 0;
         wr = 0;
         f.gen((body_cap < 2400) ? body_cap : 2400, ring - 1, i == abort_fr);
@@ -416,6 +535,13 @@ class fv_nal_ut_env;
       count(f);
       f.werr_slice = $urandom_range(0, f.nsl - 1);
       f.stabn      = $urandom_range(0, 99) < 70 ? f.nsl : $urandom_range(0, f.nsl + 1);
+      // Record-abort plan: every slice has a record; one of them is aborted at its request
+      if (opt_rabt && (i == 12 || i == 20) && !f.with_werr && i != abort_fr && i != err_fr &&
+          !f.with_ovf) begin
+        f.with_rabt  = 1'b1;
+        f.stabn      = f.nsl;
+        f.rabt_slice = $urandom_range(0, f.nsl - 1);
+      end
       if (ft != UT_FT_B) fnum++;
       c.frames.push_back(f);
     end
@@ -449,12 +575,13 @@ class fv_nal_ut_env;
         5, 9
       ),
       1'b0,
-      opt_wrap ? 1536 : 4096,
+      opt_rwait ? 1024 : (opt_wrap ? 1536 : 4096),
       30,
       with_abort ? 2 : -1,
       -1,
       opt_ovf ? 6 : -1,
-      opt_en
+      opt_en,
+      opt_rwait
     );
     chans.push_back(c);
 `else
@@ -469,10 +596,13 @@ class fv_nal_ut_env;
         5, 9
       ),
       1'b0,
-      opt_wrap ? 1536 : 6144,
+      opt_rwait ? 1024 : (opt_wrap ? 1536 : 6144),
       30,
       with_abort ? 2 : -1,
-      -1
+      -1,
+      -1,
+      1'b0,
+      opt_rwait
     );
     chans.push_back(c);
     c = make_chan(
@@ -658,6 +788,7 @@ class fv_nal_ut_env;
       foreach (chans[i]) chans[i].step(now, sb.tag_busy, sb.tag_frame);
       drv.step(now);
       en_step();
+      ring_wait_step();
       if (sb.rdrs[held_ch].hold && (others_done() || now - t_phase > HOLD_MAX)) begin
         others_done_in_hold   = others_done();
         held_stalls           = sb.chans[held_ch].stalls;
@@ -710,6 +841,13 @@ class fv_nal_ut_env;
       else $display("overflowed rows (RWF_OVF) released and their slices dropped: %0d", n_ovf);
     end
     if (mem.err_resp == FV_MRSP_DECERR) $display("error responses were DECERR");
+    if (opt_rabt) begin
+      if (n_rabt == 0) fv_ut_report::error("+rec_abort: no slice-table record write was aborted");
+      else $display("slice-table record writes aborted (FV_MRSP_DROP): %0d", n_rabt);
+    end
+    if (opt_rwait && rw_st != 3)
+      fv_ut_report::error($sformatf(
+                          "+ring_abort: the ring-wait abort did not complete (state %0d)", rw_st));
     if (opt_en) begin
       if (en_rises != 2 || en_nonzero != 2)
         fv_ut_report::error($sformatf(

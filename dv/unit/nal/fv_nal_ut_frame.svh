@@ -10,7 +10,10 @@
 // overflowed its slot (RWF_OVF; the first row of its slice with ovf_first, else a later one) and
 // sch aborts the frame when the packer releases that row's slot (after the packer has seen the
 // flag, so the flag alone drops the row's slice): the slice is dropped and one direct run-end
-// report stands for the rest.
+// report stands for the rest. With a record-abort plan, the frame is aborted at the request of
+// slice rabt_slice's slice-table record write (after the ring writer's report): that write
+// completes with FV_MRSP_DROP and the slice is reported dropped. With a ring-wait plan, slice 0
+// is larger than the ring and the frame is aborted while that slice waits for ring space.
 class fv_nal_ut_frame;
   int ch;
   int tag;
@@ -47,6 +50,10 @@ class fv_nal_ut_frame;
   bit with_ovf;  // plan: row ovf_row overflowed its staging slot
   bit ovf_first;  // that row starts its slice (else a later row of a multi-row slice)
   int ovf_row;
+  bit with_rabt;  // plan: aborted at the record write of slice rabt_slice
+  int rabt_slice;
+  bit rabt_done;
+  bit with_rwait;  // plan: slice 0 exceeds the ring and is aborted while it waits
   bit aborted;  // sch_abort of the tag has been set
   int nsl;  // slices of the frame
   fv_nal_ut_row rows[$];

@@ -143,6 +143,7 @@ class fv_nal_ut_mem;
     vif.ar_ready = ($urandom_range(0, 99) >= stall_pct);
     // BSW
     if (vif.aw_fire_q) begin
+      env.rec_abort(vif.aw_data_q);
       q      = decode(vif.aw_data_q, int'(FV_CLI_BSW));
       nbytes = (q.len + 1) * UT_BEAT_B;
       if ((q.addr >> 8) != ((q.addr + longint'(nbytes) - 64'd1) >> 8))
