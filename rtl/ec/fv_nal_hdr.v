@@ -1,7 +1,7 @@
 // fv_nal_hdr: parameter-set and slice-header generator of the NAL packer.
 // Function: on a request, emits the bits of one NAL unit header part as (code, length) pairs,
 //   MSB first: an SPS (nal_unit_type 7) or a PPS (8) with its rbsp_trailing_bits, or the
-//   NAL header byte and slice_header() of a slice (IDR 5, P and B 1), with the values of
+//   NAL header byte and slice_header() of a slice (IDR 5, others 1), with the values of
 //   doc/algorithms-coding.rst (Bitstream: SPS, PPS, slice header). The first pair of an SPS,
 //   PPS or slice carries hdr_first (the start code goes before it); the last pair of an SPS or
 //   PPS carries hdr_last (byte aligned); a slice header ends without alignment, its slice data
@@ -117,7 +117,9 @@ module fv_nal_hdr (
   reg         e_end;
   wire        crop = (r_cropr != 8'd0) || (r_cropb != 8'd0);
   wire        pb = (r_ftype != FT_I);
-  wire [ 7:0] nal_byte = r_idr ? 8'h65 : (r_ftype == FT_P) ? 8'h41 : 8'h01;
+  // Reference slices: I and P (nal_ref_idc 3 at IDR, 2 otherwise); B slices are not
+  wire        ref_sl = (r_ftype != FT_B);
+  wire [ 7:0] nal_byte = r_idr ? 8'h65 : ref_sl ? 8'h41 : 8'h01;
   wire [ 5:0] qpd = r_qp - 6'd26;
 
   always @(*) begin
@@ -263,7 +265,7 @@ module fv_nal_hdr (
           e_on = r_idr;
           e_n  = 6'd2;
         end  // no_output_of_prior_pics, long_term
-        5'd12: e_on = !r_idr && (r_ftype == FT_P);  // adaptive_ref_pic_marking_mode_flag
+        5'd12: e_on = !r_idr && ref_sl;  // adaptive_ref_pic_marking_mode_flag
         5'd13: begin
           e_kind = EK_SE;
           e_val  = {{11{qpd[5]}}, qpd};
