@@ -222,7 +222,8 @@ module fv_rc #(
   end
 
   wire rq_new_frame = rq_take && rq_frm0_in;
-  wire rq_idr = rq_new_frame && (rq_ft_in == FV_FTYPE_I);
+  // The rate state resets at IDR frames only (a non-IDR I frame continues it)
+  wire rq_idr = rq_new_frame && sel_ftb[FV_FTB_IDR_LSB];
   wire sel_ovr = sel_ftb[FV_FTB_QPOVR_LSB];
 
   // ---------------------------------------------------------------- frame records per channel
