@@ -333,7 +333,8 @@ class fv_vlc_pack_sb;
     j.cqpo     = 5'($urandom_range(0, 24) - 12);
     j.first_mb = 16'($urandom_range(0, (int'(j.wm1) + 1) * (int'(j.hm1) + 1) - 1));
     j.ftype    = 2'($urandom_range(0, 2));
-    j.idr      = j.ftype == 2'd0;
+    // I slices: three in four IDR, the others non-IDR reference slices (nal_ref_idc 2)
+    j.idr      = (j.ftype == 2'd0) && ($urandom_range(0, 3) != 0);
     j.fnum     = 8'($urandom);
     j.idr_id   = 16'($urandom);
     j.poc      = 8'($urandom);

@@ -11,7 +11,8 @@
 // slices (doc/algorithms-coding.rst, row staging and joining) belongs to the packer top, which
 // is not written: a NAL unit here is one row's body with rbsp_trailing_bits. With +nal_hdr
 // (test fv_vlc_pack_hdr) fv_nal_hdr is in the path too: each row's body becomes the slice data
-// of one slice after fv_nal_hdr's slice header (random fields), a third of the slices after
+// of one slice after fv_nal_hdr's slice header (random fields: I, P and B slices, a quarter of
+// the I slices non-IDR), a third of the slices after
 // its SPS and PPS, all against the model's header writer. Random
 // back-pressure on every stream and random write-response latency; one reset in the middle of
 // traffic; cycle watchdog.
