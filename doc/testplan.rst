@@ -394,7 +394,8 @@ The hardest units have testbenches of their own; expected values come from the r
        prevention, bitstream ring with wraparound and full-ring wait, slice done; SPS, PPS and
        slice headers
      - slot overflow; emulation prevention across the ring end; ring wraps; stall events;
-       reset under traffic
+       reset under traffic; non-IDR I slices as reference slices (NAL header 0x41,
+       adaptive_ref_pic_marking_mode_flag) in ``fv_vlc_pack_hdr``
      - ``fv_vlc_pack``, ``fv_vlc_pack_hdr``
      - cmd
      - registered
