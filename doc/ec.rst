@@ -618,8 +618,8 @@ fv_nal_join move one beat per cycle into banks that are discarded as they close,
 jobs of the slice's later rows are not issued (their rows are discarded), the slice-end job
 closes it, and fv_nal_stab reports it with ABT = 1. After a dropped slice's report, and after a
 discarded row of an aborted frame that is not the run's last, the sequencer stays on the
-channel when its next row record is queued (states Q_WAIT and Q_DISC go to Q_RD instead of the
-channel choice), so the run's remaining rows are discarded and its RUN_LAST row is reported
+channel when its next row record is queued (states Q_WAIT and Q_DISC go through Q_STAY to
+Q_RD instead of the channel choice), so the run's remaining rows are discarded and its RUN_LAST row is reported
 (direct report, ABT = 1, RLAST = 1) before any other channel's slice starts; sch then retires
 the tag and completes the frame (doc/sched.rst, retirement). Then the round robin resumes.
 
@@ -637,7 +637,8 @@ the run out of the pipeline at the write:
   cycles; a read already issued returns within M); the pipeline of fv_nal_join, fv_nal_bpk,
   fv_nal_ep and fv_nal_ring (about 15 cycles), the slice report and its hand-over (3);
 - per remaining row of the run: record read, table lookup, slot-order free and the sequencer
-  steps (Q_RD, Q_RDW, Q_F, Q_ADR, Q_DISC: 5 cycles), the direct report of the last (3): 8 Q;
+  steps (Q_STAY, Q_RD, Q_RDW, Q_F, Q_ADR, Q_DISC: 6 cycles), the direct report of the last
+  (3): 8 Q;
 - sch: retirement, the length steps and completion stages, the status write request (about
   12 cycles), the status write's round trip (M), CH_DESC_TAIL and the ABORT_DONE event (about
   5), its crossing to the register file (at most four PCLK cycles, 20 core cycles).
