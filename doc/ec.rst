@@ -699,9 +699,10 @@ the slot multiply (4 x 20) and first_mb multiply (8 x 9) in their own steps. The
 
 Unit synthesis (``make synth SYNTH_TOP=fv_nal SYNTH_F=rtl/ec/nal.f SYNTH_SDC=syn/fv_unit.sdc``,
 multi-camera parameters, 2 ns clock, quarter-period input and output delays) of the beat-wide
-packer: 43,454 cells, worst setup slack +272.0 ps at the slow corner before placement (data
-paths only; the worst path is the buffered select of the BSW multiplexer from a slice-done
-register of fv_nal_seq to a BSW request output).
+packer with the drop of a waiting slice and the record response in the drop decision: 43,970
+cells, worst setup slack +321.9 ps at the slow corner before placement (data paths only; the
+worst path runs from the CH_BS_RD_PTR input through fv_nal_ring's free-space subtract and
+compare to its stall flag).
 
 Verification of the packer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -757,8 +758,8 @@ selected by plusargs of fv_nal_ut_env; ``<config>`` is multicam or sensor):
   its record must stay untouched, the rest of the frame ends with the direct run-end report and
   the channel's next published slice must start where the dropped one did (its WPTR and
   bytes).
-- ``fv_nal_<config>_ring_abort``: the second channel's ring is 1,024 bytes and its frame 14
-  has a first (group) slice larger than the ring; 0 to 200 cycles after that slice's
+- ``fv_nal_<config>_ring_abort``: the second channel's ring is 512 bytes and its frame 14 has
+  a first (group) slice of at least twice the ring; 0 to 200 cycles after that slice's
   ring-writer stall event (with beats of the slice written) the frame is aborted; the slice
   must be reported dropped within 100 + 2 ceil(L / B) + 4 P + 16 R + 200 cycles of the abort
   (the packer's part of the ABORT_DONE bound, `Abort`_, with the bench's beat gaps and

@@ -109,9 +109,9 @@ are not per-frame figures there.
 - ec: the ABORT_DONE bound of doc/registers.rst (abort sequence, a slice waiting for ring space)
   is derived from the RTL's structure; its fixed part (400 core cycles) is an estimate with
   margin over the sum of the path's stages, not a count of every register on the path. The
-  packer bench checks only the packer's part (``fv_nal_<config>_ring_abort``), and there the
-  waiting slice had little left to drain (its dropped report came 5 and 19 cycles after the
-  abort in the two configurations, bounds 678 and 502).
+  packer bench checks only the packer's part (``fv_nal_<config>_ring_abort``: the dropped
+  report came 68 cycles after the abort multi-camera, bound 540, and 130 sensor-node, bound
+  692, on one seed each); no test of dv/tests.list checks the whole bound at the top level yet.
 - rc: the rate state now resets at IDR frames only (the table entry's IDR bit), but no unit
   test codes a non-IDR I frame (the fv_rc bench's I frames are all IDR frames).
 - ec: fv_nal_join starts a row's staging reads only after the previous row's last chunk, so each

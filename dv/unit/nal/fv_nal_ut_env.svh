@@ -35,8 +35,8 @@
 // +rec_abort: on every channel, frames 12 and 20 are aborted at the request of one slice's
 //   slice-table record write (FV_MRSP_DROP): that slice must be reported dropped, its record
 //   untouched, and the channel's next slice written where it started;
-// +ring_abort: the second channel's ring is 1,024 bytes and its frame 14 has a first slice
-//   larger than the ring; the frame is aborted 0 to 200 cycles after that slice's ring-writer
+// +ring_abort: the second channel's ring is 512 bytes and its frame 14 has a first slice of at
+//   least twice the ring; the frame is aborted 0 to 200 cycles after that slice's ring-writer
 //   stall (a stall event with beats of the slice written); the slice must be reported dropped
 //   within the packer's part of the ABORT_DONE bound (doc/ec.rst, abort), the other channels
 //   must then complete.
@@ -490,7 +490,7 @@ class fv_nal_ut_env;
       // emulation-prevention sequence straddles the ring end, for the first two such frames.
       // With +wrap_bins, frames that wrap are drawn again (at most 300 times) until they reach a
       // ring-end position inside a start code or an emulation-prevention sequence not yet reached.
-      // Ring-wait plan: a group slice first, redrawn until it is larger than the ring
+      // Ring-wait plan: a group slice first, redrawn until it holds at least twice the ring
       if (rwait && i == 14) begin
         f.slh        = UT_SLH_GROUP;
         f.with_rwait = 1'b1;
@@ -498,9 +498,9 @@ class fv_nal_ut_env;
         wr           = 0;
         for (int t = 0; t < 300; t++) begin
           f.gen(body_cap, 1 << 24, 1'b0);
-          if (f.slices[0].bytes.size() >= ring + 64) break;
+          if (f.slices[0].bytes.size() >= 2 * ring) break;
         end
-        if (f.slices[0].bytes.size() < ring + 64)
+        if (f.slices[0].bytes.size() < 2 * ring)
           $fatal(1, "fv_nal_ut_env: no first slice larger than the ring of %0d bytes", ring);
         rw_chan  = c;
         rw_frame = f;
@@ -575,7 +575,7 @@ class fv_nal_ut_env;
         5, 9
       ),
       1'b0,
-      opt_rwait ? 1024 : (opt_wrap ? 1536 : 4096),
+      opt_rwait ? 512 : (opt_wrap ? 1536 : 4096),
       30,
       with_abort ? 2 : -1,
       -1,
@@ -596,7 +596,7 @@ class fv_nal_ut_env;
         5, 9
       ),
       1'b0,
-      opt_rwait ? 1024 : (opt_wrap ? 1536 : 6144),
+      opt_rwait ? 512 : (opt_wrap ? 1536 : 6144),
       30,
       with_abort ? 2 : -1,
       -1,
