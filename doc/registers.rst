@@ -243,8 +243,9 @@ doc/ec.rst (NAL packer, abort) derives the terms. For a one-row slice of three I
 interconnect answering within 24 AXI cycles, without contention) T_AD is 718 core cycles
 multi-camera and 799 sensor-node. When the run's MBs are still in the pipeline at
 the write (the group's drain, doc/sched.rst, run end), the same bound holds from the arrival of
-the run's last row record in the packer, plus one slice of each other channel that the packer
-chooses before the aborted channel's remaining rows (round robin, at most one per channel).
+the run's last row record in the packer, plus the packing time of the slices of other channels
+that the packer chooses before the aborted channel's remaining rows (round robin: at most one
+per channel).
 
 Bitstream ring consumption
 ==========================
