@@ -608,6 +608,11 @@ closed bank of the burst buffer that has not been issued is discarded instead of
 the slice's end the report carries ring_sdn_drop = 1 and W returns to the slice's first offset,
 so the channel's next slice is written where the dropped one started and its WPTR never covers
 the dropped bytes. A burst already requested still completes with its beats and response.
+The packer's other waits end on their own: memory-port responses (staging read beats, ring
+and record write responses) always come, since the port completes the requests of an aborted
+tag and every request under the soft-reset drain locally (doc/mem.rst, error routing and
+soft-reset drain); row records come for every slot sch assigned (doc/sched.rst, run end); an
+admission wait holds no slice and gives way to the round robin.
 
 Ring-space wait. A slice larger than its ring (admitted to an empty ring) stops at a burst
 that the free space never holds, with the sequencer in one of the slice's states (the joiner
