@@ -92,5 +92,6 @@ dv/tests/fv_venc_enc_bus_error_test.sv
 dv/tests/fv_venc_enc_abort_test.sv
 dv/tests/fv_venc_enc_rc_test.sv
 dv/tests/fv_venc_enc_regul_test.sv
+dv/tests/fv_venc_enc_regwin_test.sv
 dv/tests/fv_venc_enc_soft_rst_test.sv
 dv/tests/tb_fv_venc_top.sv

@@ -11,7 +11,7 @@
 // FV_TB_ENC (file lists dv/tests/fv_venc_enc_<config>.f, which add the reference model and the
 // environment package) it also runs the encoding tests: +fv_test=<ipp|src_nv12|src_i420|crop|
 // slice_row|slice_group|slice_frame|pan|axi_random|ring_wrap_ep|ring_full|dbf_idc|qp|ipb|
-// ipb_mix|i16|perf|bus_error|abort|rc|regul|axi_limits|soft_rst>.
+// ipb_mix|i16|perf|bus_error|abort|rc|regul|regwin|axi_limits|soft_rst>.
 // For perf, three probes report to the test (fv_venc_enc_perf_test): each MB's coarse-search
 // entry (the src_ime_mb handshake inside fv_venc_pipe), nal's slice-done records (nal_sch_sdn,
 // ABT = 0) and the APB-domain event records that set CH_INT_STATUS.SLICE_DONE (at the next PCLK
@@ -271,6 +271,7 @@ module tb_fv_venc_top;
     fv_venc_enc_abort_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)     abort_test;
     fv_venc_enc_rc_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)        rc_test;
     fv_venc_enc_regul_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)     regul_test;
+    fv_venc_enc_regwin_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)    regwin_test;
     fv_venc_enc_soft_rst_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)  soft_rst_test;
     found = 1'b1;
     case (which)
@@ -349,6 +350,10 @@ module tb_fv_venc_top;
       "regul", "axi_limits": begin
         regul_test = new(vif, axi, apb, cfg, name, which == "axi_limits");
         enc_test   = regul_test;
+      end
+      "regwin": begin
+        regwin_test = new(vif, axi, apb, cfg, name);
+        enc_test    = regwin_test;
       end
       "soft_rst": begin
         soft_rst_test = new(vif, axi, apb, cfg, name);
