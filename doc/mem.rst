@@ -65,7 +65,7 @@ Modules (one per file):
      - write round-robin, the three write-slot pools (fv_credit), data-phase owner, W and AW
        registers, regulator charge
    * - fv_mem_regul, fv_mem_bucket
-     - token bucket per channel
+     - token bucket per channel with its gain and capacity stages, read and write phase
    * - fv_mem_err
      - error state per frame tag (first error's record, held until the tag is free) and per
        channel for untagged requests, round-robin onto ``mem_sch_err``, merged-event count
@@ -282,24 +282,115 @@ cycle that 1,024 bytes per MB at 240 cycles per MB need.
 Regulators
 ----------
 
-One fv_mem_bucket per channel, in units of 1/256 byte. Each core cycle the bucket gains
-``sch_reg_rate`` and is clamped at ``sch_reg_depth`` bytes; each AXI request of the channel,
-read or write, takes (LEN + 1) x beat bytes. A request is offered only while its channel's
-bucket is not negative, so a request larger than the bucket can go out and its debt is repaid
-before the next (doc/registers.rst). Rate 0 disables the bucket (no gate, no charge). A pulse
-on ``sch_reg_depth_wr`` refills the bucket to the new depth (at the second edge after the
-pulse). Requests of aborted frames that complete locally are not AXI requests and are neither
-gated nor charged.
+One fv_mem_bucket per channel, in units of 1/256 byte, holds each channel within 5% of its byte
+budget (``CH_REG_RATE`` / 256 x 10,000 bytes) over every 10,000 core cycles, for every setting
+the register map accepts (doc/registers.rst, regulators). Rate 0 disables the bucket (no gate,
+no charge); requests of aborted frames that complete locally are not AXI requests and are
+neither gated nor charged.
+
+Symbols: r = ``sch_reg_rate`` (0, or ``FV_REG_RATE_MIN`` = 32 to 65,535; the register map refuses
+1 to 31), D = ``sch_reg_depth``, L = the largest burst, 32 beats (512 / 256 bytes), B0 = two beats
+(32 / 16 bytes), W = 10,000 cycles, S = 32 cycles of skew margin (below). All divisions are
+shifts of constants; the port evaluates no divide.
+
+* Gain per core cycle: g = r - max(0, K - floor(3r / 64)) with K = ceil(256 L / (W - 1 + S)) =
+  14 / 7. The gain equals the rate from r = 299 / 150 up; below, the port keeps up to K / 256
+  byte per cycle back (at r = 176 in multi-camera, 170 of 176; at r = 32, 19 / 26).
+* Capacity: C = min(D, max(B0, floor(7r / 4) - L)) bytes. ``CH_REG_DEPTH`` above this bound is
+  held at it.
+* Rule: each core cycle the bucket gains g and is clamped at C; each AXI request of the
+  channel, read or write, takes (LEN + 1) x beat bytes. A request is offered only while the
+  channel's bucket is not negative and no charge of the channel is still on its way in, and a
+  regulated channel offers reads and writes in alternate core cycles (one phase register for
+  the port), so the read and write arbiters never issue for the same regulated channel in one
+  cycle. A request larger than the bucket goes out; its debt (at most
+  L) is paid back before the next request of the channel.
+* Settings: r and D pass through three register stages (3r and 7r; g and max(B0, 7r / 4 - L);
+  C). A write of ``CH_REG_DEPTH`` (``sch_reg_depth_wr``) or a change of ``sch_reg_rate`` sets
+  the bucket to the new capacity four edges later, when the stages hold the new values; the
+  channel's gate is closed until then.
+
+Bound. Let requests t_1 < ... < t_n of one channel be issued in cycles spanning at most
+W - 1 + S cycles. Each is issued with the bucket at least 0 after every earlier charge, the
+bucket never exceeds C before t_1 and gains at most g (t_n - t_1) / 256 bytes up to t_n, and
+the last request takes at most L, so their bytes are at most C + L + g (W - 1 + S) / 256. This
+is at most 1.05 x r W / 256 (the budget plus 5%) in each case:
+
+* g = r and C > B0: C + L <= 7r / 4, and 7r / 4 + 10,031 r / 256 = 40.93 r, below
+  1.05 x 10,000 r / 256 = 41.02 r;
+* g = r and C <= B0: g = r needs floor(3r / 64) >= K, so r >= 299 / 150, and
+  B0 + L + 39.18 r <= 41.02 r holds from r >= 297 / 149;
+* g < r (C <= B0 there, since 7r / 4 - L <= B0 below r = 311 / 156 and g < r only below
+  299 / 150): g <= r - K + 3r / 64, so the bytes are at most
+  B0 + L + 41.011 r - 39.18 K, and 39.18 K >= B0 + L (544 / 272 bytes) holds for K = 14 / 7.
+
+Over all accepted rates and depths the largest bound is 104.97% of the budget (r = 299 in
+multi-camera, checked exhaustively over every rate). At the test settings (D = 64):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 12 24 24
+
+   * - Configuration
+     - r
+     - g
+     - C
+     - bound, bytes
+     - budget, bytes (bound)
+   * - multi-camera
+     - 176
+     - 170
+     - 32
+     - 32 + 512 + 6,661.2
+     - 6,875 (104.80%)
+   * - multi-camera
+     - 224
+     - 220
+     - 32
+     - 32 + 512 + 8,620.4
+     - 8,750 (104.74%)
+   * - multi-camera
+     - 288
+     - 287
+     - 32
+     - 32 + 512 + 11,245.7
+     - 11,250 (104.80%)
+   * - multi-camera
+     - 352
+     - 352
+     - 64
+     - 64 + 512 + 13,792.6
+     - 13,750 (104.50%)
+   * - sensor-node
+     - 176
+     - 176
+     - 52
+     - 52 + 256 + 6,896.3
+     - 6,875 (104.79%)
+   * - sensor-node
+     - 224
+     - 224
+     - 64
+     - 64 + 256 + 8,777.1
+     - 8,750 (103.97%)
+
+The bound holds at the issue edge. S covers the variation of the delay from issue to the AXI
+address transfer while AWREADY and ARREADY are high: the AR (AW) register, the 4-entry crossing
+FIFO and the AXI register queue at most 8 requests of all channels, drained at one per AXI
+cycle (10 core cycles), beside one AXI cycle of synchronizer phase; so the bound holds for the
+bytes counted at the AXI address transfers too. An interconnect that holds AWREADY or ARREADY
+low can release up to those 8 queued requests together, which no regulator in the port can
+shape. A window in which software writes ``CH_REG_RATE`` or ``CH_REG_DEPTH`` may also hold the
+capacity once more (the refill).
 
 Pipeline: the arbiters register the issued request's channel and length at the issue edge t;
-edge t + 1 forms the increment rate - charge (one subtraction); edge t + 2 adds the increment to
-the bucket. The bucket keeps beside itself the headroom depth - bucket, so the clamp is decided
-by the sign of headroom - increment, computed in parallel with bucket + increment: one adder
-and a multiplexer per stage. The channel's gate is closed while a charge is in either stage,
-so every request sees all earlier charges: a regulated channel issues at most one read and one
-write per three core cycles; unregulated channels are not held. Bucket width: 24 + 8 + 2 = 34
-bits (signed), increment 20 bits. The smoke test of the design measured 30,784 bytes in
-10,000 cycles at 3 bytes per cycle with a 512-byte depth (target 30,000 plus the initial 512).
+edge t + 1 forms the increment g - charge (one subtraction); edge t + 2 adds the increment to
+the bucket. The bucket keeps beside itself the headroom C - bucket, so the clamp is decided by
+the sign of headroom - increment, computed in parallel with bucket + increment: one adder and a
+multiplexer per stage. The channel's gate is closed while a charge is in either stage, so every
+request sees all earlier charges: a regulated channel issues at most one request per three core
+cycles (a read and the next read at least four apart); unregulated channels are not held.
+Bucket width: 24 + 8 + 2 = 34 bits (signed), increment 20 bits.
 
 Error routing
 -------------
@@ -433,8 +524,12 @@ dv/assert/common/fv_common_bind.sv):
 * ``fv_mem_rd_cli_chk``: offers only for buffer-covered, non-aborted requests; grant and local
   completion exclusive; info queue never fuller than the order queue; read data only for an
   outstanding burst; local beats zero with FV_MRSP_DROP.
-* ``fv_mem_bucket_chk``: bucket at most the depth, headroom equal to depth minus bucket, gate
-  open only for a non-negative bucket with no charge in flight.
+* ``fv_mem_bucket_chk``: gain and capacity equal to the formulas above (recomputed from the
+  register values), bucket at most the capacity and at least -L, headroom equal to capacity
+  minus bucket, gate open only for a non-negative bucket with no charge in flight, never for
+  both directions of a regulated channel, a charge at most one burst; and, from the charges
+  themselves, at most 1.05 x r x 10,000 / 256 bytes in every 10,032 consecutive cycles (10,000
+  plus the skew margin) while the setting is unchanged and r is one the register map accepts.
 
 Payload-hold checks inside generate loops compare with registered copies rather than $stable,
 because Verilator 5.052 evaluates $stable and $past wrongly inside a generate loop of more than

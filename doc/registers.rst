@@ -83,7 +83,8 @@ An access completes with ``PSLVERR`` high, changes nothing and (for a read) retu
    ``CH_DESC_SIZE``, or ``CH_BS_RD_PTR`` at or above ``CH_BS_SIZE``, or
    ``CH_STREAM.LEVEL_IDC`` outside its configuration's legal range: 21 to 52 in multi-camera,
    11 to 52 in sensor-node (the lowest level whose vertical motion-vector range holds every
-   vector the belt allows, doc/belt.rst, level constraint; ``FV_BELT_LEVEL_MIN``);
+   vector the belt allows, doc/belt.rst, level constraint; ``FV_BELT_LEVEL_MIN``), or
+   ``CH_REG_RATE.RATE`` from 1 to ``REG_RATE_MIN`` - 1 (regulators, below);
 5. it writes a register marked full (``CTRL``, ``CH_CTRL``, ``CH_ABORT``, ``CH_DESC_HEAD``,
    ``CH_BS_RD_PTR``: registers whose write starts an action) with ``PSTRB`` other than 1111;
 6. it sets ``CH_CTRL.EN`` while the channel setup is invalid: ``CH_DESC_SIZE`` below 2,
@@ -125,8 +126,9 @@ When values take effect
 - Rate control (``CH_RC_*``): sampled at every frame dispatch; the rate state carried from frame
   to frame lives in the context RAM.
 - ``CH_WRR_WEIGHT``, ``CH_DL_POLICY``: at the next scheduling decision. ``CH_QOS``: on the
-  channel's next AXI request. ``CH_REG_RATE`` and ``CH_REG_DEPTH``: at once; a write of
-  ``CH_REG_DEPTH`` refills the bucket.
+  channel's next AXI request. ``CH_REG_RATE`` and ``CH_REG_DEPTH``: within four core cycles of
+  the write reaching the core; a write of ``CH_REG_DEPTH``, or one that changes
+  ``CH_REG_RATE``, refills the bucket then.
 - ``TIMER_PRESCALE``: a write restarts the prescaler count.
 
 Interrupts
@@ -263,11 +265,22 @@ timer. ``CH_DL_POLICY.LATE_SKIP`` chooses between coding a late frame (counted i
 ``CH_DL_MISS``) and skipping a late non-reference frame (counted there too, with FSTAT
 SKIPPED_LATE).
 
-The token-bucket regulator of a channel gains ``CH_REG_RATE`` / 256 bytes every core cycle, up
-to ``CH_REG_DEPTH`` bytes. Every AXI request of the channel (reads and writes, all clients) is
-issued only while the bucket is not negative and then takes its size (burst length times beat
-bytes) from the bucket; a request larger than the bucket can therefore always go out, and the
-bucket's debt is paid back before the next. ``CH_REG_RATE`` = 0 disables the regulator.
+The token-bucket regulator of a channel holds the channel's AXI requests (reads and writes, all
+clients, each counted as burst length times beat bytes) within 5% of its byte budget,
+``CH_REG_RATE`` / 256 x 10,000 bytes, over every 10,000 core cycles, for every value the map
+accepts. ``CH_REG_RATE`` = 0 disables the regulator; other values below ``REG_RATE_MIN`` (32,
+1/8 byte per core cycle) give ``PSLVERR`` (rule 4): there the budget of 10,000 cycles is too
+close to one burst of the maximum length (512 bytes in multi-camera, 256 in sensor-node) for
+the bucket to keep a useful gain. ``CH_REG_DEPTH`` is any value; the port holds the bucket's
+capacity at most at 7/4 x ``CH_REG_RATE`` bytes (what the rate gives in 448 core cycles) minus
+that burst, and at least two beats: the part of the 5% that a maximal burst leaves. The bucket gains ``CH_REG_RATE`` / 256 bytes per
+core cycle, less a margin of at most 14 / 7 (multi-camera / sensor-node) 1/256 bytes below
+``CH_REG_RATE`` 299 / 150. A request is issued only while the bucket is not negative and takes
+its size from it; a request larger than the bucket can therefore always go out, and its debt is
+paid back before the next request of the channel. A regulated channel issues reads and writes
+in alternate core cycles. The exact rule and the arithmetic of the bound are in doc/mem.rst
+(regulators). The bound holds at the AXI address transfers while the interconnect keeps
+AWREADY and ARREADY high; a write of ``CH_REG_RATE`` or ``CH_REG_DEPTH`` refills the bucket.
 
 Error capture
 =============

@@ -1211,7 +1211,8 @@ Register fields
      - RATE
      - RW
      - 0
-     - Bytes added per core cycle in units of 1/256 byte; 0 disables the regulator
+     - Bytes per core cycle in units of 1/256 byte; 0 disables the regulator; 1 to REG_RATE_MIN - 1
+       give PSLVERR
 
 .. rubric:: CH_REG_DEPTH (0x074, channel)
 
@@ -1228,7 +1229,8 @@ Register fields
      - DEPTH
      - RW
      - 0x1000
-     - Bucket capacity in bytes; a write refills the bucket
+     - Bucket capacity in bytes, held at most at 7/4 x RATE bytes minus the largest burst, at least
+       two beats; a write refills the bucket
 
 .. rubric:: CH_RC_MODE (0x080, channel)
 

@@ -125,7 +125,8 @@ static int cfg_valid(const fv_venc_ch_cfg *c) {
       c->wrr_quantum > FV_CH_WRR_WEIGHT_QUANTUM_MAX || c->axqos > 15) {
     return 0;
   }
-  if (c->reg_rate > 0xFFFFu || c->reg_depth > 0xFFFFFFu || c->level_idc > 255) {
+  if (c->reg_rate > 0xFFFFu || (c->reg_rate != 0 && c->reg_rate < FV_REG_RATE_MIN) ||
+      c->reg_depth > 0xFFFFFFu || c->level_idc > 255) {
     return 0;
   }
   if (c->chroma_qp_ofs < FV_CH_STREAM_CHROMA_QP_OFS_MIN ||

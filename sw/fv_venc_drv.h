@@ -58,7 +58,7 @@ typedef struct fv_venc_ch_cfg {
   uint32_t late_skip;       /* CH_DL_POLICY.LATE_SKIP */
   uint32_t wrr_quantum;     /* 1..255 groups */
   uint32_t axqos;           /* 0..15 */
-  uint32_t reg_rate;        /* 1/256 byte per core cycle; 0: unregulated */
+  uint32_t reg_rate;        /* 0 (unregulated) or FV_REG_RATE_MIN..65535, 1/256 byte/cycle */
   uint32_t reg_depth;       /* bytes */
   uint32_t level_idc;       /* SPS level_idc */
   int32_t chroma_qp_ofs;    /* -12..12 */

@@ -19,6 +19,8 @@
 #define FV_ID_VALUE                           0x4656454Eu
 /* Upper bound on PREADY wait states of one access at the stated clocks */
 #define FV_MAX_WAIT_STATES                    8u
+/* Smallest non-zero CH_REG_RATE.RATE (1/256 byte per core cycle); 1 to 31 give PSLVERR */
+#define FV_REG_RATE_MIN                       32u
 #define FV_CH_OFS(ch, ofs) (FV_CH_BASE + (uint32_t)(ch) * FV_CH_STRIDE + (ofs))
 
 

@@ -21,6 +21,8 @@ localparam integer FV_CH_STRIDE = 256;
 localparam [31:0] FV_ID_VALUE = 32'h4656454E;
 // Upper bound on PREADY wait states of one access at the stated clocks
 localparam integer FV_MAX_WAIT_STATES = 8;
+// Smallest non-zero CH_REG_RATE.RATE (1/256 byte per core cycle); 1 to 31 give PSLVERR
+localparam integer FV_REG_RATE_MIN = 32;
 localparam integer FV_DOM_APB = 0;
 localparam integer FV_DOM_SHADOW = 1;
 localparam integer FV_DOM_CORE = 2;

@@ -630,6 +630,10 @@ static void test_setup(fv_venc_dev *d) {
   c = base_cfg();
   c.qp_min = 50;
   CHECK(fv_venc_ch_setup(d, 3, &c) == FV_ERR_ARG, "QP_MIN > QP_MAX accepted");
+  c = base_cfg();
+  c.reg_rate = FV_REG_RATE_MIN - 1;
+  CHECK(fv_venc_ch_setup(d, 3, &c) == FV_ERR_ARG, "regulator rate below REG_RATE_MIN accepted");
+  c = base_cfg();
   CHECK(fv_venc_ch_setup(d, 8, &c) == FV_ERR_ARG, "channel 8 accepted");
   CHECK(m.writes == w, "rejected setup wrote registers");
   /* A busy channel refuses setup. */
