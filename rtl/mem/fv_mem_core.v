@@ -118,7 +118,8 @@ module fv_mem_core #(
   localparam [ID_W:0] NCLI_ID = NCLI_U32[ID_W:0];  // first number that is not a client
 
   // ---------------------------------------------------------------- shared nets
-  wire [     NUM_CH-1:0] reg_ok;  // channel may issue
+  wire [     NUM_CH-1:0] reg_ok_rd;  // channel may issue a read
+  wire [     NUM_CH-1:0] reg_ok_wr;  // channel may issue a write
   wire [       NCLI-1:0] rd_req;  // eligible read per client
   wire [NCLI*ADDR_W-1:0] rd_req_addr;
   wire [ NCLI*LEN_W-1:0] rd_req_len;
@@ -219,7 +220,7 @@ module fv_mem_core #(
           .cli_ar_tagv (ar_tagv[k]),
           .sch_abort   (sch_abort),
           .drain       (sch_drain),
-          .reg_ok      (reg_ok),
+          .reg_ok      (reg_ok_rd),
           .arb_req     (rd_req[k]),
           .arb_addr    (rd_req_addr[k*ADDR_W+:ADDR_W]),
           .arb_len     (rd_req_len[k*LEN_W+:LEN_W]),
@@ -419,7 +420,7 @@ module fv_mem_core #(
     .cli_w_ready (w_ready),
     .cli_w_data  (w_data),
     .cli_w_strb  (w_strb),
-    .reg_ok      (reg_ok),
+    .reg_ok      (reg_ok_wr),
     .sch_reg_qos (sch_reg_qos),
     .ret_valid   (ret_valid),
     .ret_own     (ret_own),
@@ -458,7 +459,8 @@ module fv_mem_core #(
     .wr_chg_valid    (wr_chg_valid),
     .wr_chg_ch       (wr_chg_ch),
     .wr_chg_len      (wr_chg_len),
-    .reg_ok          (reg_ok)
+    .reg_ok_rd       (reg_ok_rd),
+    .reg_ok_wr       (reg_ok_wr)
   );
 
   fv_mem_err #(

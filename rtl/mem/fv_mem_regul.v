@@ -1,9 +1,12 @@
 // fv_mem_regul: per-channel token-bucket regulators of the memory port (core domain).
-// Function: one fv_mem_bucket per channel. The read and write arbiters register the channel
-//   and length of each issued AXI request (chg_*); this module turns them into the bytes
-//   charged to each channel ((LEN + 1) x beat bytes, read and write added) and collects the
-//   buckets' gates into reg_ok. CH_REG_RATE = 0 disables a channel's regulator.
-// Latency: reg_ok reflects a charge two cycles after the issue edge (fv_mem_bucket); a
+// Function: one fv_mem_bucket per channel (doc/mem.rst, regulators). The read and write
+//   arbiters register the channel and length of each issued AXI request (chg_*); this module
+//   turns them into the bytes charged to each channel ((LEN + 1) x beat bytes) and collects
+//   the buckets' gates into reg_ok_rd and reg_ok_wr. A phase register alternates the two
+//   directions of every regulated channel (reads while it is 1, writes while it is 0), so the
+//   two arbiters never issue for the same regulated channel in one cycle. CH_REG_RATE = 0
+//   disables a channel's regulator.
+// Latency: the gates reflect a charge two cycles after the issue edge (fv_mem_bucket); a
 //   regulated channel issues at most once per three cycles. Handshakes: none.
 module fv_mem_regul #(
   parameter integer NUM_CH  = 8,   // channels
@@ -27,11 +30,25 @@ module fv_mem_regul #(
   input  wire                      wr_chg_valid,      // a write was issued
   input  wire [          CH_W-1:0] wr_chg_ch,
   input  wire [         LEN_W-1:0] wr_chg_len,
-  // Gate
-  output wire [        NUM_CH-1:0] reg_ok             // channel may issue
+  // Gates
+  output wire [        NUM_CH-1:0] reg_ok_rd,         // channel may issue a read
+  output wire [        NUM_CH-1:0] reg_ok_wr          // channel may issue a write
 );
 
   localparam integer BYTES_W = LEN_W + 1 + BEAT_LG + 1;  // one or two bursts, bytes
+  localparam integer BEAT_B = 1 << BEAT_LG;  // bytes per beat
+  localparam integer BURST_B = (1 << LEN_W) * BEAT_B;  // bytes of the largest burst
+
+  // Direction turn: reads in cycles with phase 1, writes in the others.
+  reg reg_phase_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_phase_q <= 1'b0;
+    end else begin
+      reg_phase_q <= !reg_phase_q;
+    end
+  end
 
   // Charge in bytes of one registered request: (LEN + 1) << BEAT_LG.
   wire [BYTES_W-1:0] rd_bytes;
@@ -59,16 +76,20 @@ module fv_mem_regul #(
       fv_mem_bucket #(
         .BYTES_W(BYTES_W),
         .RATE_W (RATE_W),
-        .DEPTH_W(DEPTH_W)
+        .DEPTH_W(DEPTH_W),
+        .BURST_B(BURST_B),
+        .BEAT_B (BEAT_B)
       ) u_bucket (
         .clk      (clk),
         .rst_n    (rst_n),
         .rate     (sch_reg_rate[c*RATE_W+:RATE_W]),
         .depth    (sch_reg_depth[c*DEPTH_W+:DEPTH_W]),
         .refill   (sch_reg_depth_wr[c]),
+        .phase    (reg_phase_q),
         .chg_hit  (rd_hit || wr_hit),
         .chg_bytes(chg_bytes),
-        .ok       (reg_ok[c])
+        .ok_rd    (reg_ok_rd[c]),
+        .ok_wr    (reg_ok_wr[c])
       );
     end
   endgenerate
