@@ -1,12 +1,13 @@
 // fv_sch_apb: APB4 slave of the register file (doc/registers.rst, access rules).
 // Function: decodes each access in its setup phase and applies every PSLVERR rule the APB
 //   domain can decide (unmapped address, write of an all-RO register, legal ranges with
-//   LEVEL_IDC's configuration range, the full rule, the channel-setup check of CH_CTRL.EN, the
-//   lock rule against CH_CTRL.EN, access during soft reset); PSTRB merges the write into the
-//   current value per byte lane. apb registers and shadow reads complete locally; shadow
-//   writes and core-register accesses cross to the core domain (one request, one response),
-//   where the lock rule against CH_STATUS.BUSY is applied. A shadow write is committed to the
-//   APB copy only when the core has acknowledged it without error.
+//   LEVEL_IDC's configuration range and CH_REG_RATE's REG_RATE_MIN, the full rule, the
+//   channel-setup check of CH_CTRL.EN, the lock rule against CH_CTRL.EN, access during soft
+//   reset); PSTRB merges the write into the current value per byte lane. apb registers and
+//   shadow reads complete locally; shadow writes and core-register accesses cross to the core
+//   domain (one request, one response), where the lock rule against CH_STATUS.BUSY is
+//   applied. A shadow write is committed to the APB copy only when the core has acknowledged
+//   it without error.
 // States: IDLE (no access, or its setup phase), LOCAL (access phase of a local access: PREADY
 //   high), REQ (request waits for the crossing), WAIT (request in the core domain: PREADY low
 //   until the response arrives, which completes the access in the same cycle).
@@ -182,6 +183,7 @@ module fv_sch_apb #(
   localparam [5:0] O_QP = FV_CH_RC_QP_OFS[7:2];
   localparam [5:0] O_QPL = FV_CH_RC_QP_LIMIT_OFS[7:2];
   localparam [5:0] O_CTRL = FV_CTRL_OFS[7:2];
+  localparam [5:0] O_RATE = FV_CH_REG_RATE_OFS[7:2];
   localparam [7:0] LEVEL_LO = LEVEL_MIN[7:0];
   localparam [7:0] LEVEL_HI = LEVEL_MAX[7:0];
   localparam [4:0] CQPO_LO = FV_CH_STREAM_CHROMA_QP_OFS_MIN[4:0];
@@ -192,6 +194,7 @@ module fv_sch_apb #(
   localparam [5:0] QPL_HI = FV_CH_RC_QP_LIMIT_QP_MAX_MAX[5:0];
   localparam [3:0] DQP_HI = FV_CH_RC_QP_LIMIT_DQP_ROW_MAX[3:0];
   localparam [7:0] QUANTUM_LO = FV_CH_WRR_WEIGHT_QUANTUM_MIN[7:0];
+  localparam [15:0] RATE_LO = FV_REG_RATE_MIN[15:0];  // CH_REG_RATE: 0 or RATE_LO and above
 
   wire [7:0] f_level = new_word[FV_CH_STREAM_LEVEL_IDC_LSB+:FV_CH_STREAM_LEVEL_IDC_W];
   wire [4:0] f_cqpo = new_word[FV_CH_STREAM_CHROMA_QP_OFS_LSB+:FV_CH_STREAM_CHROMA_QP_OFS_W];
@@ -207,6 +210,7 @@ module fv_sch_apb #(
   wire [15:0] f_head = new_word[FV_CH_DESC_HEAD_HEAD_LSB+:FV_CH_DESC_HEAD_HEAD_W];
   wire [27:0] f_rdptr = new_word[FV_CH_BS_RD_PTR_PTR_LSB+:FV_CH_BS_RD_PTR_PTR_W];
   wire f_en = new_word[FV_CH_CTRL_EN_LSB];
+  wire [15:0] f_rate = new_word[FV_CH_REG_RATE_RATE_LSB+:FV_CH_REG_RATE_RATE_W];
 
   // CHROMA_QP_OFS is two's complement: legal when -12 <= value <= 12.
   wire cqpo_bad = f_cqpo[4] ? (f_cqpo < CQPO_LO) : (f_cqpo > CQPO_HI);
@@ -225,6 +229,7 @@ module fv_sch_apb #(
         O_RCM:    bad_range = (f_rcm > RCM_HI);
         O_QP:     bad_range = bad_qp;
         O_QPL:    bad_range = bad_qpl;
+        O_RATE:   bad_range = (f_rate != 16'd0) && (f_rate < RATE_LO);
         O_HEAD:   bad_range = (f_head >= st_desc_entries);
         O_RDPTR:  bad_range = (f_rdptr >= st_bs_bytes);
         default:  bad_range = 1'b0;
