@@ -140,17 +140,26 @@ bind fv_mem_bucket fv_mem_bucket_chk #(
   .BYTES_W(BYTES_W),
   .RATE_W (RATE_W),
   .DEPTH_W(DEPTH_W),
+  .BURST_B(BURST_B),
+  .BEAT_B (BEAT_B),
   .BKT_W  (BKT_W)
 ) u_fv_mem_bucket_chk (
   .clk         (clk),
   .rst_n       (rst_n),
   .rate        (rate),
   .depth       (depth),
+  .refill      (refill),
   .chg_hit     (chg_hit),
-  .ok          (ok),
+  .chg_bytes   (chg_bytes),
+  .ok_rd       (ok_rd),
+  .ok_wr       (ok_wr),
   .tb_en_q     (tb_en_q),
-  .tb_refill_q (tb_refill_q),
   .tb_inc_chg_q(tb_inc_chg_q),
   .tb_bkt_q    (tb_bkt_q),
-  .tb_hdr_q    (tb_hdr_q)
+  .tb_hdr_q    (tb_hdr_q),
+  .set_chg1_q  (set_chg1_q),
+  .set_chg2_q  (set_chg2_q),
+  .set_chg3_q  (set_chg3_q),
+  .set_gain_q  (set_gain_q),
+  .set_cap_q   (set_cap_q)
 );

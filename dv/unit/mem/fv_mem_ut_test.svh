@@ -785,15 +785,16 @@ class fv_mem_ut_test;
     return 0;
   endfunction
 
-  // Regulators (doc/registers.rst, deadlines, timer and regulators): channel A (and B in
-  // multi-camera) regulated, channel C unregulated. A's clients stay idle for RegIdle cycles
-  // after the bucket refill, so an uncapped bucket would hold DEPTH + RegIdle * RATE / 256
-  // bytes; when they start, the first RegBurstWin cycles may carry DEPTH plus the rate plus at
-  // most one read and one write burst of debt (both arbiters may issue in the cycle the gate is
-  // open: doc/mem.rst, regulators), and no less than that minus two bursts (the other channels are
-  // quiet from RegQuiet cycles before A starts until RegBurstWin cycles after). Channel B's
-  // DEPTH is below its smallest burst. After RegWarmup cycles the rate alone holds: RegWindow
-  // cycles within 5% of RATE / 256 bytes per cycle (the requirements' figure).
+  // Regulators (doc/registers.rst, deadlines, timer and regulators; doc/mem.rst, regulators):
+  // channel A (and B in multi-camera) regulated, channel C unregulated. A's clients stay idle
+  // for RegIdle cycles after the bucket refill, so an uncapped bucket would hold DEPTH +
+  // RegIdle * RATE / 256 bytes; when they start, the first RegBurstWin cycles may carry the
+  // bucket's capacity, min(DEPTH, max(two beats, 7 RATE / 4 - the largest burst)), plus the
+  // rate (the gain equals the rate at these rates) plus one burst of debt (a regulated channel
+  // issues in one direction per cycle), and no less than that minus two bursts (the other
+  // channels are quiet from RegQuiet cycles before A starts until RegBurstWin cycles after).
+  // Channel B's DEPTH is below its smallest burst. After RegWarmup cycles the rate alone holds:
+  // RegWindow cycles within 5% of RATE / 256 bytes per cycle (the requirements' figure).
   task automatic phase_regul();
     localparam longint unsigned RegIdle = 3000;
     localparam longint unsigned RegBurstWin = 1000;
@@ -811,6 +812,7 @@ class fv_mem_ut_test;
     longint unsigned n;
     longint          lo;
     longint          hi;
+    longint          cap;
     begin_phase("regul");
     ch_a            = ctx.frame_ch[0];
     ctx.frame_ch[1] = ch_a;
@@ -897,28 +899,30 @@ class fv_mem_ut_test;
     if (log_bytes_in(ch_a, t0, t0 + RegIdle) != 0)
       ctx.fail("regul: channel A requested bytes while its clients were idle");
     // Capped bucket at the restart
+    cap = longint'(reg_rate[0]) * 7 / 4 - longint'(MaxBurst);
+    if (cap < 2 * longint'(UtBeatB)) cap = 2 * longint'(UtBeatB);
+    if (cap > longint'(Depth)) cap = longint'(Depth);
     n = log_bytes_in(ch_a, t1, t1 + RegBurstWin);
-    lo = longint'(Depth) + longint'(reg_rate[0]) * RegBurstWin / 256 - 2 * longint'(MaxBurst);
-    hi = longint'(Depth) + longint'(reg_rate[0]) * (RegBurstWin + 50) / 256 +
-        2 * longint'(MaxBurst);
+    lo = cap + longint'(reg_rate[0]) * RegBurstWin / 256 - 2 * longint'(MaxBurst);
+    hi = cap + longint'(reg_rate[0]) * (RegBurstWin + 50) / 256 + longint'(MaxBurst);
     $display(
       "%s",
       $sformatf(
         {"%t %s: regul: channel %0d after %0d idle cycles: %0d bytes in the first %0d cycles ",
-         "(DEPTH %0d, bounds %0d to %0d)"}, $time, name, ch_a, RegIdle, n, RegBurstWin, Depth, lo,
-          hi));
+         "(DEPTH %0d, capacity %0d, bounds %0d to %0d)"}, $time, name, ch_a, RegIdle, n,
+          RegBurstWin, Depth, cap, lo, hi));
     if (longint'(n) < lo || longint'(n) > hi)
       ctx.flag("regul", $sformatf(
                {
                  "regul: channel %0d requested %0d bytes in the %0d cycles after an idle ",
-                 "period, expected %0d to %0d (bucket capped at DEPTH %0d)"
+                 "period, expected %0d to %0d (bucket capped at %0d)"
                },
                ch_a,
                n,
                RegBurstWin,
                lo,
                hi,
-               Depth
+               cap
                ));
     // Rate over the requirements' window
     foreach (reg_ch[i]) begin
