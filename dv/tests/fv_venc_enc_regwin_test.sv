@@ -2,16 +2,19 @@
 // within 5% of its byte budget over every 10,000 core cycles, with an always-ready AXI memory
 // (AWREADY, WREADY and ARREADY never low, one-cycle latency). Up to four best-effort channels
 // (four in multi-camera, two in sensor-node) code an IDR frame then P frames (+fv_regwin_frames=N,
-// default 3) of the project's moving noise texture at 48x48, one-row slices, CH_REG_RATE 176,
-// 224, 288 and 352 in channel order, CH_REG_DEPTH 64; every byte, status area and
-// reconstruction is checked against the model as in the other encoding tests.
+// default 3) of the project's moving noise texture at 48x48 with per-pixel temporal noise of
+// +-noise (+fv_regwin_noise=N, default 96: about 2 KB of stream per frame, several times what
+// the texture alone gives, so that staging and bitstream writes add to the reads), one-row
+// slices, CH_REG_RATE 176, 224, 288 and 352 in channel order, CH_REG_DEPTH 64; every byte,
+// status area and reconstruction is checked against the model as in the other encoding tests.
 // The count is written from the requirement, not from the design: a watcher takes every AR and
 // AW handshake on AXI, finds the channel from the address (one region per channel) and counts
 // (AxLEN + 1) x the bus bytes at the core cycle of the handshake. Over every window of 10,000
 // core cycles (sliding: each window that begins at a handshake, which covers every window) a
-// channel may hold at most 105% of its budget, CH_REG_RATE / 256 x 10,000 bytes. The channel's
-// frames need several times their budget, so its fullest window must also reach 90% of it:
-// otherwise the traffic, not the regulator, held the channel and the test would show nothing.
+// channel may hold at most 105% of its budget, CH_REG_RATE / 256 x 10,000 bytes. Channel 0's
+// frames (the lowest rate) need several times its budget, so its fullest window must also
+// reach 90% of it: otherwise the traffic, not the regulator, held it and the test would show
+// nothing (the faster channels share the pipeline with it and need not reach their budgets).
 // The fullest window of each channel is printed with its percentage of the budget.
 class fv_venc_enc_regwin_test #(
   int DATA_W     = 128,
@@ -31,10 +34,11 @@ class fv_venc_enc_regwin_test #(
   localparam longint FloorPct = 90;  // the regulator held the channel at least once
 
   int     frames;
+  int     noise;
   int     n_reg;
-  int     rate      [MaxRegCh];
-  longint ev_cycle  [MaxRegCh] [$];  // AXI address handshakes of each channel: core cycle
-  int     ev_bytes  [MaxRegCh] [$];  // and (AxLEN + 1) x bus bytes
+  int     rate       [MaxRegCh];
+  longint ev_cycle   [MaxRegCh] [$];  // AXI address handshakes of each channel: core cycle
+  int     ev_bytes   [MaxRegCh] [$];  // and (AxLEN + 1) x bus bytes
   int     n_unmapped;
 
   function new(virtual tb_fv_venc_top_if vif,
@@ -46,6 +50,7 @@ class fv_venc_enc_regwin_test #(
                virtual fv_apb_if apb_vif, fv_venc_top_cfg cfg, string test_name);
     super.new(vif, axi_vif, apb_vif, cfg, test_name);
     if (!$value$plusargs("fv_regwin_frames=%d", frames)) frames = 3;
+    if (!$value$plusargs("fv_regwin_noise=%d", noise)) noise = 96;
     rate          = '{176, 224, 288, 352};
     n_reg         = 0;
     n_unmapped    = 0;
@@ -55,8 +60,13 @@ class fv_venc_enc_regwin_test #(
 
   virtual function int plan();
     n_reg = (env.cfg.num_ch < MaxRegCh) ? int'(env.cfg.num_ch) : MaxRegCh;
-    if (frames < 2 || frames > 15) begin
-      env.fail($sformatf("+fv_regwin_frames=%0d outside 2 to 15", frames));
+    if (frames < 2 || frames > 15 || noise < 0 || noise > 127) begin
+      env.fail($sformatf(
+               "+fv_regwin_frames=%0d outside 2 to 15 or +fv_regwin_noise=%0d %s",
+               frames,
+               noise,
+               "outside 0 to 127"
+               ));
       return -1;
     end
     env.mem_cfg.set_ideal();
@@ -69,7 +79,7 @@ class fv_venc_enc_regwin_test #(
       c.reg_rate  = rate[k];
       c.model_setup();
       for (int i = 0; i < frames; i++) begin
-        fv_env_pkg::fv_env_frame  f = t.frame(i, W, H);
+        fv_env_pkg::fv_env_frame  f = noisy(t.frame(i, W, H), unsigned'(100 * k + i));
         fv_env_pkg::fv_env_layout lay = new(1'b1, W, H, W, W, 0, 0, W, H, c.src_base(i));
         if (c.add_frame(
             f,
@@ -84,6 +94,23 @@ class fv_venc_enc_regwin_test #(
     return 0;
   endfunction
 
+  // Frame f with per-pixel noise of +-noise on every plane (a hash of the position, the plane
+  // and salt), clamped to 0..255.
+  function fv_env_pkg::fv_env_frame noisy(fv_env_pkg::fv_env_frame f, int unsigned salt);
+    for (int p = 0; p < 3; p++) begin
+      for (int y = 0; y < f.plane_h(p); y++) begin
+        for (int x = 0; x < f.plane_w(p); x++) begin
+          int unsigned hv = fv_env_pkg::fv_env_texture::hash32(
+            (salt * 32'h9E3779B1) ^ (unsigned'(p) << 28) ^ (unsigned'(y) << 14) ^ unsigned'(x)
+          );
+          int v = int'(f.get(p, x, y)) + int'(hv % unsigned'(2 * noise + 1)) - noise;
+          f.set(p, x, y, (v < 0) ? 8'd0 : ((v > 255) ? 8'd255 : 8'(v)));
+        end
+      end
+    end
+    return f;
+  endfunction
+
   function int chan_of(longint unsigned a);
     longint unsigned base = chan_t::RegionBase;
     if (a < base) return -1;
@@ -94,7 +121,8 @@ class fv_venc_enc_regwin_test #(
     int ch = chan_of(a);
     if (ch < 0 || ch >= n_reg) begin
       n_unmapped++;
-      if (n_unmapped <= 5) env.fail($sformatf("%s at 0x%010h outside every channel's region", what, a));
+      if (n_unmapped <= 5)
+        env.fail($sformatf("%s at 0x%010h outside every channel's region", what, a));
       return;
     end
     ev_cycle[ch].push_back(env.vif.core_cycle);
@@ -134,7 +162,8 @@ class fv_venc_enc_regwin_test #(
   endfunction
 
   virtual function void check_end();
-    if (n_unmapped != 0) env.fail($sformatf("%0d bursts outside the channels' regions", n_unmapped));
+    if (n_unmapped != 0)
+      env.fail($sformatf("%0d bursts outside the channels' regions", n_unmapped));
     for (int k = 0; k < n_reg; k++) begin
       longint hi;
       longint at;
@@ -144,8 +173,8 @@ class fv_venc_enc_regwin_test #(
       longint budget_x256 = longint'(rate[k]) * Window;
       foreach (ev_bytes[k][i]) total += longint'(ev_bytes[k][i]);
       fullest(k, hi, at);
-      $display("%s: channel %0d: CH_REG_RATE %0d, CH_REG_DEPTH %0d, budget %0.2f bytes %s",
-               name, k, rate[k], Depth, real'(budget_x256) / 256.0,
+      $display("%s: channel %0d: CH_REG_RATE %0d, CH_REG_DEPTH %0d, budget %0.2f bytes %s", name,
+               k, rate[k], Depth, real'(budget_x256) / 256.0,
                $sformatf(
                  "per %0d core cycles; fullest window %0d bytes (%0.2f%%) from core cycle %0d; %s",
                  Window, hi, 100.0 * real'(hi) * 256.0 / real'(budget_x256), at,
@@ -159,7 +188,7 @@ class fv_venc_enc_regwin_test #(
                  100.0 * real'(hi) * 256.0 / real'(budget_x256),
                  "of its budget, over 105%"
                  ));
-      if (hi * 256 * 100 < budget_x256 * FloorPct)
+      if (k == 0 && hi * 256 * 100 < budget_x256 * FloorPct)
         env.fail($sformatf(
                  "channel %0d: at most %0d bytes in 10,000 core cycles, under %0d%% of its budget",
                  k,

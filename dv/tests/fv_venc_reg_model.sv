@@ -2,7 +2,8 @@
 // from the register description sw/regs/fv_venc_regs.csv (doc/registers.rst: the single source
 // of the map) and the configuration (fv_venc_top_cfg): per register its block, offset, domain,
 // lock and full rules, reset value, access masks; per field its position and legal range
-// (CH_STREAM.LEVEL_IDC's range from doc/registers.rst, PSLVERR rule 4); the constants and the
+// (CH_STREAM.LEVEL_IDC's range and CH_REG_RATE.RATE's 0 or REG_RATE_MIN and above from
+// doc/registers.rst, PSLVERR rule 4); the constants and the
 // enumerations (FSTAT codes). Fields whose reset is "cfg:<name>" take the configuration's value.
 // The generated localparams of rtl/include/fv_regs.vh (through fv_regs_pkg) serve the tests as
 // names only: check_generated() compares every one the tests use with the description, and
@@ -40,6 +41,7 @@ class fv_venc_reg_model;
     int          min;
     int          max;
     bit          is_signed;
+    bit          zero_ok;    // 0 is legal too (below min)
   } range_t;
 
   typedef struct {
@@ -129,7 +131,8 @@ class fv_venc_reg_model;
     return longint'(val) / div;
   endfunction
 
-  function void add_range(string reg_name, int unsigned lsb, int unsigned width, int min, int max);
+  function void add_range(string reg_name, int unsigned lsb, int unsigned width, int min, int max,
+                          bit zero_ok = 1'b0);
     range_t r;
     r.reg_name  = reg_name;
     r.lsb       = lsb;
@@ -137,6 +140,7 @@ class fv_venc_reg_model;
     r.min       = min;
     r.max       = max;
     r.is_signed = (min < 0);
+    r.zero_ok   = zero_ok;
     ranges.push_back(r);
   endfunction
 
@@ -230,6 +234,11 @@ class fv_venc_reg_model;
       add_range("CH_STREAM", fields["CH_STREAM.LEVEL_IDC"].lsb, fields["CH_STREAM.LEVEL_IDC"].width,
                 int'(cfg.level_min), 52);
     else msgs.push_back({"no field CH_STREAM.LEVEL_IDC in ", path});
+    // CH_REG_RATE.RATE: 0 (regulator off) or REG_RATE_MIN to the field's maximum
+    if (fields.exists("CH_REG_RATE.RATE") && consts.exists("REG_RATE_MIN"))
+      add_range("CH_REG_RATE", fields["CH_REG_RATE.RATE"].lsb, fields["CH_REG_RATE.RATE"].width,
+                int'(consts["REG_RATE_MIN"]), (1 << fields["CH_REG_RATE.RATE"].width) - 1, 1'b1);
+    else msgs.push_back({"no field CH_REG_RATE.RATE or constant REG_RATE_MIN in ", path});
     // CTRL.FME_EN reads 0 in a configuration without the fractional unit
     if (cfg.fme_en == 0 && fields.exists("CTRL.FME_EN"))
       foreach (regs[i]) if (regs[i].name == "CTRL") regs[i].rst[fields["CTRL.FME_EN"].lsb] = 1'b0;
@@ -333,6 +342,7 @@ class fv_venc_reg_model;
     cmp_num("MAX_WAIT_STATES", const_value("MAX_WAIT_STATES"),
             longint'(fv_regs_pkg::FV_MAX_WAIT_STATES));
     cmp_num("APB_ADDR_W", const_value("APB_ADDR_W"), longint'(fv_regs_pkg::FV_APB_ADDR_W));
+    cmp_num("REG_RATE_MIN", const_value("REG_RATE_MIN"), longint'(fv_regs_pkg::FV_REG_RATE_MIN));
     cmp_num("ID_VALUE", const_value("ID_VALUE"), longint'(fv_regs_pkg::FV_ID_VALUE));
     `FV_TB_ENUM(FSTAT, OK);
     `FV_TB_ENUM(FSTAT, BUS_ERROR);
@@ -439,9 +449,10 @@ class fv_venc_reg_model;
     `FV_TB_RANGE(CH_RC_QP_LIMIT, QP_MIN);
     `FV_TB_RANGE(CH_RC_QP_LIMIT, QP_MAX);
     `FV_TB_RANGE(CH_RC_QP_LIMIT, DQP_ROW);
-    if (ranges.size() != 12)
-      msgs.push_back($sformatf("%0d legal ranges (LEVEL_IDC included), 12 expected", ranges.size()
-                     ));
+    if (ranges.size() != 13)
+      msgs.push_back(
+        $sformatf(
+        "%0d legal ranges (LEVEL_IDC and CH_REG_RATE included), 13 expected", ranges.size()));
   endfunction
 
   `undef FV_TB_CFG_REG
@@ -533,6 +544,7 @@ class fv_venc_reg_model;
       if (ranges[i].reg_name != r.name) continue;
       begin
         int f = field_value(v, ranges[i].lsb, ranges[i].width, ranges[i].is_signed);
+        if (ranges[i].zero_ok && f == 0) continue;
         if (f < ranges[i].min || f > ranges[i].max) return 1'b0;
       end
     end
@@ -567,7 +579,7 @@ class fv_venc_reg_model;
   // An illegal value of a range field (below min or above max, when the field width allows
   // one), or -99999 when every value of the field is legal.
   function int illegal_value(range_t f);
-    int lo = f.is_signed ? -(1 << (f.width - 1)) : 0;
+    int lo = f.is_signed ? -(1 << (f.width - 1)) : (f.zero_ok ? 1 : 0);
     int hi = f.is_signed ? (1 << (f.width - 1)) - 1 : (1 << f.width) - 1;
     int cand                                                             [$];
     if (f.min > lo) begin

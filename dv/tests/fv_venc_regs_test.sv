@@ -14,7 +14,7 @@
 //   clear their pointers; HEAD and RD_PTR below their sizes;
 // - PSTRB merges with the range check on the merged value, PSTRB 0000, the full rule;
 // - legal ranges refused outside (QUANTUM, LEVEL_IDC per configuration, CHROMA_QP_OFS, SLICE_H,
-//   RC_MODE, QPs, DQP_ROW, QP_MIN above QP_MAX);
+//   RC_MODE, QPs, DQP_ROW, CH_REG_RATE 1 to REG_RATE_MIN - 1, QP_MIN above QP_MAX);
 // - CH_CTRL.EN refused on an invalid setup (each condition), accepted on a valid one; lock
 //   registers refused while enabled; no AXI traffic from an enabled empty ring;
 // - interrupts: CH_INT_SET, W1C (with strobes), CH_INT_ENABLE, IRQ_SUMMARY PEND and RAW, irq
