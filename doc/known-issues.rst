@@ -299,16 +299,24 @@ one-row slices, multi-camera):
   739.6 luma reference bytes per MB on the P frame, slice-done latency worst 5,174 cycles (IDR
   frame; P frame worst 1,933).
 - ``make perf`` has no test of the real-time start latency yet. Its regulator measurement
-  ``fv_venc_enc_regul_perf_multicam`` (ten frames on each of four channels) passed when run
-  with the -O0 build of the encoding tests (not through ``make perf``'s -O1 build; the figures
-  are core cycles and bytes, so they do not depend on it): fullest 10,000-core-cycle windows
-  104.49%, 102.95%, 102.68% and 102.28% of the budgets (CH_REG_RATE 176, 224, 288, 352).
+  ``fv_venc_enc_regul_perf_multicam`` (ten frames on each of four channels, CH_REG_DEPTH 64),
+  run alone through ``dv/tests_perf.list`` (``make perf``'s -O1 build): fullest 10,000-core-cycle
+  windows 100.31%, 101.12%, 102.12% and 101.82% of the budgets (CH_REG_RATE 176, 224, 288, 352).
 - Regulators (``fv_venc_enc_regul_multicam``, make test, two frames on each of four channels,
-  CH_REG_DEPTH 64): the fullest 10,000-core-cycle window of each channel held 103.80%, 102.77%,
-  102.40% and 102.40% of its budget (CH_REG_RATE 176, 224, 288, 352), within the requirements'
+  CH_REG_DEPTH 64): the fullest 10,000-core-cycle window of each channel held 100.31%, 101.12%,
+  101.83% and 101.35% of its budget (CH_REG_RATE 176, 224, 288, 352), within the requirements'
   5%. The test reads the 5% as no window above 105% of the budget and the fullest window at
   95% or more: the channels take turns in the pipeline, so a window in which a channel is not
   being coded holds far less than its budget (down to 16 bytes), which no regulator can change.
+- Regulators with an always-ready AXI memory and noisy 48x48 frames (``fv_venc_enc_regwin_*``,
+  make test): fullest windows 104.26%, 103.31%, 97.99% and 87.85% of the budgets in
+  multi-camera (the rate-352 channel shares the pipeline and does not reach its budget),
+  103.68% and 102.86% in sensor-node (CH_REG_RATE 176, 224). The bound of doc/mem.rst
+  (regulators) holds at the AXI address transfers only while AWREADY and ARREADY stay high: an
+  interconnect that stalls them can release up to eight queued requests of a channel together.
+  Below CH_REG_RATE 299 (multi-camera) / 150 (sensor-node) the bucket gains up to 14 / 7 1/256
+  byte per cycle less than the rate (at 176 in multi-camera 170), the price of a 512-byte burst
+  in a budget whose 5% is smaller than the burst.
   AxQOS matched CH_QOS on every burst of that run.
 - ``fv_venc_enc_axi_limits_multicam`` fails: with 300 to 400 AXI cycles of read latency and
   four channels coding 64x48 frames, at most 20 reads were outstanding on AXI (limit 32, never

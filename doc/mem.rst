@@ -558,3 +558,13 @@ What was run
   and R and W at 1.0000 beats per AXI cycle at 500 / 400 MHz (``make test``). A copy of the
   design whose tag error state is released with its report (several reports per frame) fails
   ``fv_mem_128_err`` on the bench's one-report rule.
+* The regulators at the top level (``make test``): ``fv_venc_enc_regwin_multicam`` and
+  ``fv_venc_enc_regwin_sensor`` (always-ready AXI memory, noisy 48x48 IDR and P frames,
+  CH_REG_DEPTH 64, bytes counted at the AR and AW transfers) held their fullest 10,000-cycle
+  windows at 104.26%, 103.31%, 97.99% and 87.85% of the budgets (CH_REG_RATE 176, 224, 288,
+  352) and at 103.68% and 102.86% (176, 224), every stream bit-exact with the model;
+  ``fv_venc_enc_regul_multicam`` at 100.31% to 101.83%. ``fv_mem_bucket_chk`` (gain,
+  capacity, one direction per cycle, the window bound) was on in every one of these runs; in
+  the regul phase of ``fv_mem_128``, a copy of the design whose capacity is the plain
+  CH_REG_DEPTH fails its window check (21,056 bytes in 10,032 cycles at RATE 512), and a copy
+  whose writes ignore the phase fails its one-direction check.

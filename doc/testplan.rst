@@ -556,8 +556,11 @@ its output must equal the reconstruction read back from memory.
    * - Memory port at the top level: regulators, AxQOS, outstanding limits, reserved write slots
      - four channels with unequal CH_REG_RATE, every 10,000-cycle window; CH_QOS on every burst;
        32 reads and 16 writes outstanding reached and never exceeded; reconstruction and bitstream
-       writes while every read slot is taken (long read latency)
-     - ``fv_venc_enc_regul_multicam``, ``fv_venc_enc_axi_limits_multicam``
+       writes while every read slot is taken (long read latency); an always-ready AXI memory
+       with noisy 48x48 frames (bursts of the maximum length), four / two channels, every
+       sliding 10,000-cycle window at most 105% of the budget
+     - ``fv_venc_enc_regul_multicam``, ``fv_venc_enc_axi_limits_multicam``,
+       ``fv_venc_enc_regwin_multicam``, ``fv_venc_enc_regwin_sensor``
      - cmd
      - registered
    * - Frame errors: staging overflow, bad descriptor, NEED_IDR, late skip
@@ -673,8 +676,9 @@ target.
      - registered
    * - Regulators hold each channel within 5% of its byte budget over 10,000 cycles
      - every window of 10,000 cycles, every channel (four channels, ten frames each); worst
-       deviation per channel printed
-     - ``fv_venc_enc_regul_perf_multicam``
+       deviation per channel printed; always-ready AXI with noisy frames in both configurations
+     - ``fv_venc_enc_regul_perf_multicam``; ``fv_venc_enc_regwin_multicam``,
+       ``fv_venc_enc_regwin_sensor`` (make test)
      - cmd
      - registered
 
