@@ -271,16 +271,18 @@ clients, each counted as burst length times beat bytes) within 5% of its byte bu
 accepts. ``CH_REG_RATE`` = 0 disables the regulator; other values below ``REG_RATE_MIN`` (32,
 1/8 byte per core cycle) give ``PSLVERR`` (rule 4): there the budget of 10,000 cycles is too
 close to one burst of the maximum length (512 bytes in multi-camera, 256 in sensor-node) for
-the bucket to keep a useful gain. ``CH_REG_DEPTH`` is any value; the port holds the bucket's
+the bucket to keep a useful gain. ``CH_REG_DEPTH`` takes any value; the port holds the bucket's
 capacity at most at 7/4 x ``CH_REG_RATE`` bytes (what the rate gives in 448 core cycles) minus
-that burst, and at least two beats: the part of the 5% that a maximal burst leaves. The bucket gains ``CH_REG_RATE`` / 256 bytes per
-core cycle, less a margin of at most 14 / 7 (multi-camera / sensor-node) 1/256 bytes below
-``CH_REG_RATE`` 299 / 150. A request is issued only while the bucket is not negative and takes
-its size from it; a request larger than the bucket can therefore always go out, and its debt is
-paid back before the next request of the channel. A regulated channel issues reads and writes
-in alternate core cycles. The exact rule and the arithmetic of the bound are in doc/mem.rst
-(regulators). The bound holds at the AXI address transfers while the interconnect keeps
-AWREADY and ARREADY high; a write of ``CH_REG_RATE`` or ``CH_REG_DEPTH`` refills the bucket.
+that burst, but not below two beats unless ``CH_REG_DEPTH`` is smaller: the part of the 5% that
+a maximal burst leaves. The bucket gains ``CH_REG_RATE`` / 256 bytes per core cycle, less a
+margin of at most 14 / 7 (multi-camera / sensor-node) 1/256 byte below ``CH_REG_RATE`` 299 /
+150. A request is issued only while the bucket is not negative and takes its size from it; a
+request larger than the bucket can therefore always go out, and its debt is paid back before
+the next request of the channel. A regulated channel issues reads and writes in alternate core
+cycles. The exact rule and the arithmetic of the bound are in doc/mem.rst (regulators). The
+bound holds at the AXI address transfers while the interconnect keeps AWREADY and ARREADY high.
+A write of ``CH_REG_DEPTH``, or one that changes ``CH_REG_RATE``, refills the bucket; a window
+that holds the refill may hold the capacity once more.
 
 Error capture
 =============

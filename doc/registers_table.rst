@@ -1229,8 +1229,8 @@ Register fields
      - DEPTH
      - RW
      - 0x1000
-     - Bucket capacity in bytes, held at most at 7/4 x RATE bytes minus the largest burst, at least
-       two beats; a write refills the bucket
+     - Bucket capacity in bytes, held at most at 7/4 x RATE bytes minus the largest burst but not
+       below two beats unless DEPTH is smaller; a write refills the bucket
 
 .. rubric:: CH_RC_MODE (0x080, channel)
 
