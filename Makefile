@@ -107,10 +107,11 @@ elab:
 # top level assembled from the unit netlists at the slow corner with syn/fv_venc.sdc, so the
 # paths between the units are timed. Output under build/synth/<configuration>/: summary.txt
 # (cells, flip-flops and macro bits per unit, worst setup slack per clock, worst paths between
-# units, crossings outside the crossing cells) and sta/timing_wc.rpt. Fails on a failed run and
-# on a missing or unparsed report.
+# units, crossings outside the crossing cells, worst hold slack per clock at the fast corner),
+# sta/timing_wc.rpt and sta/timing_bc.rpt. Fails on a failed run and on a missing or unparsed
+# report.
 # With SYNTH_TOP (and SYNTH_F, SYNTH_SDC) one module is synthesized and timed on its own with
-# its default parameters, e.g.
+# its default parameters (timing_wc.rpt for setup, timing_bc.rpt for hold), e.g.
 #   make synth SYNTH_TOP=fv_tq_mb SYNTH_F=rtl/tq/tq.f SYNTH_SDC=syn/fv_unit.sdc
 SYNTH_CONFIGS ?= $(CONFIGS)
 SYNTH_JOBS    ?= 2
@@ -145,14 +146,19 @@ synth:
 	mkdir -p $(SYNTH_DIR)
 	rm -f $(SYNTH_DIR)/timing_wc.rpt
 	$(ORFS) synth
-	FV_NETLIST=$(SYNTH_DIR)/orfs/results/asap7/$(SYNTH_TOP)/base/1_2_yosys.v \
-	FV_SDC=$(CURDIR)/$(SYNTH_SDC) FV_REPORT=$(SYNTH_DIR)/timing_wc.rpt FV_TOP=$(SYNTH_TOP) \
-	FV_LIBS="$$($(ORFS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
-	  sta -no_init -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/sta.log 2>&1 \
-	  || { tail -20 $(SYNTH_DIR)/sta.log; exit 1; }
-	test -s $(SYNTH_DIR)/timing_wc.rpt
-	@echo "Timing of the synthesized netlist, slow corner (ps): $(SYNTH_DIR)/timing_wc.rpt"
-	grep -E "^worst slack" $(SYNTH_DIR)/timing_wc.rpt
+	for c in wc bc; do \
+	  C=$$(echo $$c | tr a-z A-Z); rm -f $(SYNTH_DIR)/timing_$$c.rpt; \
+	  FV_NETLIST=$(SYNTH_DIR)/orfs/results/asap7/$(SYNTH_TOP)/base/1_2_yosys.v \
+	  FV_SDC=$(CURDIR)/$(SYNTH_SDC) FV_REPORT=$(SYNTH_DIR)/timing_$$c.rpt FV_TOP=$(SYNTH_TOP) \
+	  FV_LIBS="$$($(ORFS) print-$${C}_LIB_FILES | sed -n "s/^$${C}_LIB_FILES: //p")" \
+	    sta -no_init -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/sta_$$c.log 2>&1 \
+	    || { tail -20 $(SYNTH_DIR)/sta_$$c.log; exit 1; }; \
+	  grep -q "^FV_SLACK" $(SYNTH_DIR)/timing_$$c.rpt || exit 1; \
+	done
+	@echo "Timing of the synthesized netlist (ps), setup at the slow corner:"
+	@echo "  $(SYNTH_DIR)/timing_wc.rpt; hold at the fast corner: $(SYNTH_DIR)/timing_bc.rpt"
+	grep -E "^FV_SLACK setup" $(SYNTH_DIR)/timing_wc.rpt
+	grep -E "^FV_SLACK hold" $(SYNTH_DIR)/timing_bc.rpt
 endif
 
 # Mutants (doc/mutants.rst): the 30 deliberate one-line faults of dv/mutants/mutants.tsv, each

@@ -216,9 +216,17 @@ to keep the same relations:
   edges of the two clocks; ``make synth`` lists every such path (none are expected). Hold is not
   checked between the domains (``set_false_path -hold``): with an unknown phase every arrival
   order occurs, and the crossing cells tolerate any.
-- Input and output delays on every port: a quarter of the period outside the block on each
-  side, relative to the clock of the port's domain (AXI ports to ``axi_aclk``, APB ports and
-  ``irq`` to ``PCLK``). Resets and ``test_en`` are timed as inputs of their domain.
+- Clock uncertainty on each clock: 5 % of the period for setup (100, 125 and 500 ps), 20 ps for
+  hold, for the source's jitter and the skew to the SoC's flops.
+- Input and output delays on every port, relative to the clock of the port's domain (AXI ports
+  to ``axi_aclk``, APB ports and ``irq`` to ``PCLK``): at most a quarter of the period outside
+  the block on each side (setup), at least 0 (hold: the SoC's flop launches or captures at the
+  edge with no interconnect delay). Resets are timed as inputs of their domain.
+- Every input other than the clocks is driven by ``BUFx2_ASAP7_75t_R`` (the platform's smallest
+  buffer); every output drives 3.898 fF (the platform's ``ABC_LOAD_IN_FF``).
+- ``test_en`` is held at 0 (``set_case_analysis``): in mission mode it is tied to 0, and the
+  reset-synchronizer bypass and clock-gate enables are timed in their mission-mode state. No
+  test-mode SDC ships; the SoC's DFT flow, which inserts the scan chains, constrains scan.
 - Timing exceptions carry their reason beside them in the SDC.
 
 Synthesis (syn/)
@@ -241,12 +249,14 @@ Synthesis (syn/)
    (``SYNTH_BLACKBOXES``): the reset synchronizers and the wiring. A run is reused while its
    stamp (module, parameters, sources, flow settings) is unchanged.
 3. OpenSTA reads the unit netlists and the top-level netlist as one hierarchical design, reads
-   ``syn/fv_venc.sdc`` and reports the slow corner (``syn/sta_top.tcl``): the paths inside the
+   ``syn/fv_venc.sdc`` and reports the slow corner for setup and the fast corner for hold
+   (``syn/sta_top.tcl``, ``sta/timing_wc.rpt`` and ``sta/timing_bc.rpt``): the paths inside the
    units and between them. Before placement the clocks are ideal and the reset nets unbuffered,
    so data paths only are timed; recovery and removal wait for the layout flow.
 4. ``build/synth/<configuration>/summary.txt`` lists per unit the standard cells, flip-flops,
    macros and macro bits (from Yosys's statistics of its netlist) and the total, the worst setup
-   slack per clock, the worst path leaving and entering each unit, and every path between the
+   slack per clock (slow corner), the worst hold slack per clock (fast corner), the worst path
+   leaving and entering each unit, and every path between the
    domains that does not start at a crossing cell's register. The target fails on a failed run,
    a missing or unparsed report and a clock without a figure; a negative slack is reported, not
    failed on.
@@ -258,7 +268,10 @@ that unit as a port-only stub when it has no netlist: its inside and the paths t
 are not timed, and the script fails at the end).
 
 ``make synth SYNTH_TOP=<module> SYNTH_F=<file list> SYNTH_SDC=syn/fv_unit.sdc`` still
-synthesizes and times one module on its own with its default parameters (``syn/sta.tcl``).
+synthesizes and times one module on its own with its default parameters (``syn/sta.tcl``:
+``timing_wc.rpt`` for setup, ``timing_bc.rpt`` for hold). The synthesis itself takes only the
+clock period from the SDC (the flow's ``ABC_CLOCK_PERIOD_IN_PS``, the first ``-period``), so a
+netlist can be re-timed with a changed SDC of the same period by ``syn/sta.tcl`` alone.
 
 ``make ff-arrays`` (``syn/fv_ff_arrays.py``) elaborates each configuration with the memory
 macros as black boxes, keeps the flip-flops after the memory passes the synthesis flow runs

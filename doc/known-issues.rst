@@ -211,7 +211,6 @@ Weaknesses
   random initial state is the substitute until the gate-level check runs.
 - Verilator evaluates ``$stable`` and ``$past`` wrongly inside generate loops of more than one
   iteration: the checkers that need them per element are written without them.
-- The SDC has no max-delay constraints on the handshake and asynchronous-FIFO crossing paths.
 - Refinement to fractional handoff: one belt block per write (doc/interfaces.rst, FV_RFG).
 - Top-level descriptor test: SKIPPED_LATE, the non-IDR size check and STAGING_OVERFLOW are not
   exercised; its valid frames are IDR frames of at most 64x48 pixels.

@@ -23,7 +23,10 @@ export VERILOG_INCLUDE_DIRS = $(FV_ROOT)/rtl/include
 export VERILOG_DEFINES      = -DFV_ASAP7
 export SDC_FILE             = $(FV_SYNTH_SDC)
 
-# Front end and synthesis options (the flow's ABC and adder mapping are not used).
+# Front end and synthesis options. SYNTH_ARGS = -noabc drops only the ABC pass of Yosys's own
+# synth command; the flow's synthesis script still maps the logic to cells with abc (its own
+# ABC script, the SDC's clock period as target). An empty ADDER_MAP_FILE leaves adders to that
+# mapping instead of the flow's adder map.
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =

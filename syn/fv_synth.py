@@ -9,10 +9,11 @@ Steps (doc/integration.rst, synthesis):
      boxes (the reset synchronizers and the wiring of fv_venc and fv_venc_pipe).
   3. OpenSTA reads the unit netlists and the top-level netlist as one hierarchical design, reads
      syn/fv_venc.sdc and times it at the slow corner (syn/sta_top.tcl), so the paths between the
-     units are timed.
+     units are timed; a second run times it at the fast corner for hold.
   4. The summary gives each unit's cells, flip-flops and macro bits (from Yosys's statistics of
-     the unit's netlist), the worst setup slack per clock, the worst paths between units and
-     the clock-domain crossings that do not pass through the crossing cells.
+     the unit's netlist), the worst setup slack per clock (slow corner), the worst hold slack
+     per clock (fast corner), the worst paths between units and the clock-domain crossings that
+     do not pass through the crossing cells.
 
 A run is reused when its stamp (unit, parameters, sources, flow settings) is unchanged. The
 script fails on a failed run, a missing or unparsed report and a clock without a figure; it does
@@ -346,6 +347,28 @@ def parse_sta_summary(path, clocks):
     return worst, paths, xings, xcons
 
 
+def parse_slack(path, clocks):
+    """Worst setup and hold slack per clock from the FV_SLACK lines of an OpenSTA report."""
+    if not os.path.isfile(path):
+        die(f"timing report {path} missing")
+    slack = {}
+    for line in open(path):
+        if not line.startswith("FV_SLACK"):
+            continue
+        f = line.split()
+        if len(f) != 4 or f[1] not in ("setup", "hold"):
+            die(f"{path}: line not parsed: {line.strip()}")
+        try:
+            slack[(f[1], f[2])] = None if f[3] == "none" else float(f[3])
+        except ValueError:
+            die(f"{path}: line not parsed: {line.strip()}")
+    for c in clocks:
+        for kind in ("setup", "hold"):
+            if slack.get((kind, c)) is None:
+                die(f"{path}: no {kind} slack of clock {c}")
+    return slack
+
+
 def unit_of(pin, insts):
     """The unit (module) a pin belongs to, 'top' for the top level's cells, 'port' for ports."""
     head = pin.split("/", 1)[0]
@@ -383,6 +406,7 @@ def main():
     fl = Flow(args)
 
     wc_libs = fl.orfs_print("WC_LIB_FILES")
+    bc_libs = fl.orfs_print("BC_LIB_FILES")
     macro_libs = fl.orfs_print("ADDITIONAL_LIBS")
     macros = {os.path.splitext(os.path.basename(m))[0] for m in macro_libs}
 
@@ -488,9 +512,24 @@ def main():
     slack, paths, xings, xcons = parse_sta_summary(summary, CLOCKS)
     empty = [c for c in xcons if c[1] == 0 or c[2] == 0]
 
+    # Hold at the fast corner: the same design and SDC with the fast corner's libraries
+    report_bc = os.path.join(sta_dir, "timing_bc.rpt")
+    summary_bc = os.path.join(sta_dir, "summary_bc.txt")
+    for f in (report_bc, summary_bc):
+        if os.path.exists(f):
+            os.remove(f)
+    env_bc = dict(env, FV_LIBS=" ".join(bc_libs), FV_REPORT=report_bc, FV_SUMMARY=summary_bc)
+    print(f"fv_synth: OpenSTA at the fast corner (log {sta_dir}/sta_bc.log)", flush=True)
+    rc = run(["sta", "-no_init", "-no_splash", "-exit", os.path.join(fl.root, "syn/sta_top.tcl")],
+             os.path.join(sta_dir, "sta_bc.log"), env=env_bc, nice=args.sta_nice)
+    if rc != 0:
+        die(f"OpenSTA at the fast corner failed (rc {rc}), see {sta_dir}/sta_bc.log")
+    hold_bc = parse_slack(report_bc, CLOCKS)
+
     # Summary
-    lines = [f"Synthesis of {fl.top}, bottom-up (ASAP7, ORFS), timing by OpenSTA at the slow "
-             "corner with syn/fv_venc.sdc (data paths; ps)", ""]
+    lines = [f"Synthesis of {fl.top}, bottom-up (ASAP7, ORFS), timing by OpenSTA with "
+             "syn/fv_venc.sdc, setup at the slow corner, hold at the fast corner (data paths; ps)",
+             ""]
     lines.append(f"{'unit':<14} {'instance':<24} {'cells':>9} {'flip-flops':>10} "
                  f"{'macros':>6} {'macro bits':>11}")
     tot = {"cells": 0, "ff": 0, "macros": 0, "macro_bits": 0}
@@ -518,6 +557,10 @@ def main():
         s, _, _, a, b = slack[c]
         state = "VIOLATED" if s < 0 else "MET"
         lines.append(f"  {c:<9} {s:>9.1f} {state:<8} {a} -> {b}")
+    lines.append("Worst hold slack per clock at the fast corner (capture clock; sta/timing_bc.rpt):")
+    for c in CLOCKS:
+        h = hold_bc[("hold", c)]
+        lines.append(f"  {c:<9} {h:>9.1f} {'VIOLATED' if h < 0 else 'MET'}")
     lines.append("")
     # Paths between units, among the worst path to each of the worst endpoints of every clock
     inter = {}

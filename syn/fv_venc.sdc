@@ -88,17 +88,31 @@ fv_xing_max_delay ack $handshake_bound [fv_xing_cells *dst_ack_q*] [fv_xing_cell
 fv_xing_max_delay payload $handshake_bound [fv_xing_cells *src_data_q*] \
   [fv_xing_cells *dst_data*]
 
-# Port delays: a quarter of the period outside the block on each side, relative to the clock of
-# the port's domain. Resets and test_en are timed as inputs of their domain as well.
+# Clock uncertainty: the margin for the clock source's jitter and, before clock-tree synthesis,
+# for the skew between the block's clocks and the SoC's (the interconnect's flops are clocked
+# by another tree): 5 % of the period for setup, 20 ps for hold. The same figures cover the
+# paths inside the block, whose clock tree the layout flow builds.
+foreach {clk period} {core_clk 2000 axi_aclk 2500 PCLK 10000} {
+  set_clock_uncertainty -setup [expr {$period * 0.05}] [get_clocks $clk]
+  set_clock_uncertainty -hold 20 [get_clocks $clk]
+}
+
+# Port delays, relative to the clock of the port's domain. Maximum (setup): a quarter of the
+# period outside the block on each side. Minimum (hold): 0, the SoC's flop launching or
+# capturing at the clock edge with no interconnect delay beyond it (the interconnect states no
+# hold figure of its own): an input may change right at the edge, and an output must hold its
+# value until the edge. Resets are timed as inputs of their domain as well.
 set io_fraction 0.25
 proc fv_io_delays {clk period inputs outputs} {
   global io_fraction
   set delay [expr {$period * $io_fraction}]
   if {[llength $inputs] > 0} {
-    set_input_delay $delay -clock $clk $inputs
+    set_input_delay -max $delay -clock $clk $inputs
+    set_input_delay -min 0 -clock $clk $inputs
   }
   if {[llength $outputs] > 0} {
-    set_output_delay $delay -clock $clk $outputs
+    set_output_delay -max $delay -clock $clk $outputs
+    set_output_delay -min 0 -clock $clk $outputs
   }
 }
 
@@ -116,3 +130,19 @@ fv_io_delays axi_aclk 2500 \
 fv_io_delays PCLK 10000 \
   [get_ports {PRESETn PSEL PENABLE PWRITE PADDR* PWDATA* PSTRB* PPROT*}] \
   [get_ports {PRDATA* PREADY PSLVERR irq}]
+
+# Port electrical environment. Every input other than the clocks is driven by the platform's
+# smallest buffer (BUFx2_ASAP7_75t_R, its MIN_BUF_CELL), so input paths see a real slew and the
+# block's input load counts; every output drives 3.898 fF, the platform's ABC_LOAD_IN_FF (about
+# seven flip-flop D pins of 0.52 fF, or a short wire and a few gates). The clock ports stay
+# ideal until the layout flow builds the clock trees.
+set fv_clock_ports [get_ports {core_clk axi_aclk PCLK}]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y \
+  [delete_from_list [all_inputs] $fv_clock_ports]
+set_load 3.898 [all_outputs]
+
+# Mission mode: test_en is tied to 0 (doc/integration.rst, design for test). Held at 0 here, so
+# that the reset-synchronizer bypass multiplexers and the clock-gate enables are timed with the
+# synchronized resets and the functional enables only; a switching test_en would otherwise
+# appear as a core_clk input reaching the clear pins of the AXI and APB domains' flops.
+set_case_analysis 0 [get_ports test_en]

@@ -1,5 +1,6 @@
-# OpenSTA timing report of the synthesized netlist at the slow corner (make synth).
-# Environment: FV_LIBS (liberty files of the slow corner), FV_NETLIST, FV_TOP, FV_SDC, FV_REPORT.
+# OpenSTA timing report of the synthesized netlist (make synth), at the corner of FV_LIBS: the
+# slow corner for setup, the fast corner for hold.
+# Environment: FV_LIBS (liberty files of one corner), FV_NETLIST, FV_TOP, FV_SDC, FV_REPORT.
 # Before placement the clock and reset networks are ideal and unbuffered, so this report times
 # the data paths only: the recovery and removal checks of the asynchronous resets, whose nets
 # are buffered only in the layout flow, are left out here; the layout flow gives the final
@@ -21,3 +22,24 @@ report_checks -path_delay min -group_path_count 2 -digits 1 >> $report
 check_setup -verbose -unconstrained_endpoints -no_input_delay -no_clock >> $report
 report_tns -digits 1 >> $report
 report_worst_slack -max -digits 1 >> $report
+report_worst_slack -min -digits 1 >> $report
+set fv_slack_out [open $report a]
+# Worst slack per capturing clock, setup (max) and hold (min), one line each:
+#   FV_SLACK <setup|hold> <clock> <slack|none>
+foreach clk [all_clocks] {
+  foreach {kind delay} {setup max hold min} {
+    set worst none
+    foreach path [find_timing_paths -path_delay $delay -to $clk -group_path_count 1 \
+        -endpoint_path_count 1] {
+      set s [get_property $path slack]
+      if {$worst eq "none" || $s < $worst} {
+        set worst $s
+      }
+    }
+    if {$worst ne "none"} {
+      set worst [format "%.1f" $worst]
+    }
+    puts $fv_slack_out "FV_SLACK $kind [get_name $clk] $worst"
+  }
+}
+close $fv_slack_out

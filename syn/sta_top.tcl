@@ -1,7 +1,8 @@
 # OpenSTA timing of a configuration assembled from its unit netlists (syn/fv_synth.py): the
 # top-level netlist instantiates each unit's synthesized netlist, so the paths between units are
-# timed with syn/fv_venc.sdc at the slow corner, as one design.
-# Environment: FV_LIBS (liberty files of the slow corner), FV_NETLISTS (unit netlists and the
+# timed with syn/fv_venc.sdc as one design, at the corner of FV_LIBS (the slow corner for setup,
+# the fast corner for hold).
+# Environment: FV_LIBS (liberty files of one corner), FV_NETLISTS (unit netlists and the
 # top-level netlist), FV_TOP, FV_SDC, FV_REPORT (full report), FV_SUMMARY (lines for the script),
 # FV_PATH_COUNT (endpoints per path group in the summary).
 # Before placement the clock and reset networks are ideal and unbuffered: data paths only; the
@@ -25,6 +26,27 @@ report_checks -path_delay min -group_path_count 2 -digits 1 >> $report
 check_setup -verbose -unconstrained_endpoints -no_input_delay -no_clock >> $report
 report_tns -digits 1 >> $report
 report_worst_slack -max -digits 1 >> $report
+report_worst_slack -min -digits 1 >> $report
+set fv_slack_out [open $report a]
+# Worst slack per capturing clock, setup (max) and hold (min), one line each:
+#   FV_SLACK <setup|hold> <clock> <slack|none>
+foreach clk [all_clocks] {
+  foreach {kind delay} {setup max hold min} {
+    set worst none
+    foreach path [find_timing_paths -path_delay $delay -to $clk -group_path_count 1 \
+        -endpoint_path_count 1] {
+      set s [get_property $path slack]
+      if {$worst eq "none" || $s < $worst} {
+        set worst $s
+      }
+    }
+    if {$worst ne "none"} {
+      set worst [format "%.1f" $worst]
+    }
+    puts $fv_slack_out "FV_SLACK $kind [get_name $clk] $worst"
+  }
+}
+close $fv_slack_out
 
 # Summary lines, one record a line (parsed by syn/fv_synth.py):
 #   FV_PATH <slack> <end clock> <start clock> <start pin> <end pin>
