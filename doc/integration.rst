@@ -285,6 +285,9 @@ Design for test
 
 ``test_en`` = 1 forces every ``fv_clk_gate`` enable on, so scan shift reaches every flop, and
 bypasses every ``fv_rst_sync``, so each domain's reset comes straight from its pin and the
-tester controls it. ``test_en`` is static during scan; in mission mode it is tied to 0. The
+tester controls it. It also masks the register file's soft-reset request (``CTRL.SOFT_RST``,
+a flop on a scan chain like any other) from the reset of the core units and of the AXI domain:
+in test mode every reset net follows its pin alone (``fv_venc_top_test_en_<config>``).
+``test_en`` is static during scan; in mission mode it is tied to 0. The
 block contains no scan chains or compression: the SoC's DFT flow inserts them. The RAMs sit
 behind ``fv_ram_sp`` and ``fv_ram_1r1w``, where memory test collars would be added.

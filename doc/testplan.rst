@@ -541,6 +541,13 @@ its output must equal the reconstruction read back from memory.
        ``fv_venc_top_rst_started_multicam``, ``fv_venc_top_rst_started_sensor``
      - sv
      - registered
+   * - Test mode: every reset net follows its pin (doc/integration.rst, design for test)
+     - with test_en = 1, each pin raised and lowered alone and all three together; CTRL.SOFT_RST
+       written: the soft-reset request rises and the unit and AXI reset nets stay with their pins;
+       each net compared with its pin at every rising edge of the three clocks
+     - ``fv_venc_top_test_en_multicam``, ``fv_venc_top_test_en_sensor``
+     - sv
+     - registered
    * - Scheduling: EDF among real-time channels, WRR among best-effort channels
      - EDF order; WRR quanta 1 and 4; deadline wrap
      - ``fv_venc_sched_multicam``

@@ -72,6 +72,7 @@ dv/tests/fv_venc_top_ring.sv
 dv/tests/fv_venc_regs_test.sv
 dv/tests/fv_venc_top_desc_test.sv
 dv/tests/fv_venc_top_rst_test.sv
+dv/tests/fv_venc_top_test_en_test.sv
 dv/tests/fv_venc_enc_chan.sv
 dv/tests/fv_venc_enc_fault_chan.sv
 dv/tests/fv_venc_enc_test.sv

@@ -68,4 +68,5 @@ dv/tests/fv_venc_top_ring.sv
 dv/tests/fv_venc_regs_test.sv
 dv/tests/fv_venc_top_desc_test.sv
 dv/tests/fv_venc_top_rst_test.sv
+dv/tests/fv_venc_top_test_en_test.sv
 dv/tests/tb_fv_venc_top.sv

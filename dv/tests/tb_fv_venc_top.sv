@@ -6,8 +6,8 @@
 // Clocks: core_clk 500 MHz (2.0 ns), axi_aclk 400 MHz (2.5 ns), PCLK 100 MHz (10.0 ns), each
 // with a random phase; +fv_core_ps=, +fv_axi_ps= and +fv_pclk_ps= set other periods in ps (so
 // that the clocks can run at unrelated frequencies). The resets and test_en come from the test.
-// The test is chosen by +fv_test=<regs|desc|rst>; the test name is +test_name=<name>, by default
-// fv_venc_regs_<config>, fv_venc_top_desc_<config> or fv_venc_top_rst_<config>. Built with
+// The test is chosen by +fv_test=<regs|desc|rst|test_en>; the test name is +test_name=<name>, by
+// default fv_venc_regs_<config> or fv_venc_top_<test>_<config>. Built with
 // FV_TB_ENC (file lists dv/tests/fv_venc_enc_<config>.f, which add the reference model and the
 // environment package) it also runs the encoding tests: +fv_test=<ipp|src_nv12|src_i420|crop|
 // slice_row|slice_group|slice_frame|pan|axi_random|ring_wrap_ep|ring_full|dbf_idc|qp|ipb|
@@ -195,6 +195,15 @@ module tb_fv_venc_top;
     }
   );
 
+  // Reset-net probes of the test-mode test (fv_venc_top_test_en_test)
+  assign vif.rst_nets = {
+    u_dut.u_venc.top_apb_rst_n,
+    u_dut.u_venc.top_axi_rst_n,
+    u_dut.u_venc.top_unit_rst_n,
+    u_dut.u_venc.top_core_rst_n
+  };
+  assign vif.srst_req = u_dut.u_venc.sch_srst_req;
+
 `ifdef FV_TB_ENC
   // Performance test probes (fv_venc_enc_perf_test); perf_test is null in the other tests.
   fv_venc_enc_perf_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) perf_test;
@@ -364,12 +373,13 @@ module tb_fv_venc_top;
 `endif
 
   initial begin
-    fv_venc_top_cfg                                                            cfg;
-    fv_venc_regs_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)     regs_test;
-    fv_venc_top_desc_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) desc_test;
-    fv_venc_top_rst_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)  rst_test;
-    string                                                                     which;
-    string                                                                     name;
+    fv_venc_top_cfg                                                               cfg;
+    fv_venc_regs_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)        regs_test;
+    fv_venc_top_desc_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)    desc_test;
+    fv_venc_top_rst_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)     rst_test;
+    fv_venc_top_test_en_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) test_en_test;
+    string                                                                        which;
+    string                                                                        name;
     cfg = new();
     if (!$value$plusargs("fv_test=%s", which)) which = "regs";
     if (!$value$plusargs("test_name=%s", name))
@@ -386,6 +396,9 @@ module tb_fv_venc_top;
     end else if (which == "rst") begin
       rst_test = new(vif, axi, apb, cfg, name);
       rst_test.run();
+    end else if (which == "test_en") begin
+      test_en_test = new(vif, axi, apb, cfg, name);
+      test_en_test.run();
     end else begin
       bit found;
       found = 1'b0;

@@ -6,17 +6,21 @@
 // that tests can measure timer ticks against an independent count.
 interface tb_fv_venc_top_if;
   // Clocks, resets, DFT
-  logic   core_clk;
-  logic   axi_aclk;
-  logic   PCLK;
-  logic   core_rst_n;
-  logic   axi_aresetn;
-  logic   PRESETn;
-  logic   test_en;
+  logic         core_clk;
+  logic         axi_aclk;
+  logic         PCLK;
+  logic         core_rst_n;
+  logic         axi_aresetn;
+  logic         PRESETn;
+  logic         test_en;
   // Interrupt
-  logic   irq;
+  logic         irq;
   // Every DUT output is known (no X or Z bit; always 1 in a two-state simulator)
-  logic   out_known;
+  logic         out_known;
   // Core clock edges since time zero
-  longint core_cycle;
+  longint       core_cycle;
+  // Probes (observed, never driven by a test): the reset nets of fv_venc {APB, AXI, core units,
+  // register file's core side} and the register file's soft-reset request
+  logic   [3:0] rst_nets;
+  logic         srst_req;
 endinterface

@@ -3,8 +3,9 @@
 // register slave with the interrupt (PCLK, 100 MHz). Each domain's active-low asynchronous reset
 // is deasserted synchronously by its own fv_rst_sync; the soft reset (sch_srst_req) also resets
 // the core units other than the register file and the AXI domain. test_en bypasses the
-// synchronizers for scan. Parameters carry the configuration constants (CFG_* without the
-// prefix) and are checked at elaboration.
+// synchronizers and masks the soft reset, so that each reset net follows its pin in scan.
+// Parameters carry the configuration constants (CFG_* without the prefix), checked at
+// elaboration.
 // Built and connected: the channel scheduler (fv_sch_regs: APB4 register file, crossing and
 // interrupt; fv_sch_cmd: command processor), the memory port (fv_mem_port), source fetch
 // (fv_src), rate control (fv_rc) and the MB pipeline fv_venc_pipe (refc, ime, rfn, fme, md,
@@ -256,18 +257,20 @@ module fv_venc #(
   // test_en passes the reset input straight through for scan. The register file runs on the
   // hard resets only (top_core_rst_n, top_apb_rst_n); the soft-reset request of the register
   // file (sch_srst_req, a register) also asserts the reset of the other core units
-  // (top_unit_rst_n) and of the AXI domain (doc/sched_regs.rst, soft reset).
+  // (top_unit_rst_n) and of the AXI domain (doc/sched_regs.rst, soft reset). In test mode the
+  // request is masked: it is a flop on a scan chain, and a reset net it drove would be cleared
+  // by shift data; with test_en = 1 every reset net follows its pin alone.
   // ---------------------------------------------------------------------------------------------
   wire sch_srst_req;  // soft reset: hold the core units and the AXI domain in reset
   wire top_core_rst_n;  // core domain hard reset: register file
   wire top_unit_rst_n;  // core domain reset of the other units: command processor, memory port
   wire top_axi_rst_n;  // AXI domain reset: the memory port's AXI side
   wire top_apb_rst_n;  // APB domain reset: register file and interrupt
-  wire top_unit_rst_in_n;  // external core reset and not the soft reset
-  wire top_axi_rst_in_n;  // external AXI reset and not the soft reset
+  wire top_unit_rst_in_n;  // external core reset and, in mission mode, not the soft reset
+  wire top_axi_rst_in_n;  // external AXI reset and, in mission mode, not the soft reset
 
-  assign top_unit_rst_in_n = core_rst_n & ~sch_srst_req;
-  assign top_axi_rst_in_n  = axi_aresetn & ~sch_srst_req;
+  assign top_unit_rst_in_n = core_rst_n & (~sch_srst_req | test_en);
+  assign top_axi_rst_in_n  = axi_aresetn & (~sch_srst_req | test_en);
 
   fv_rst_sync u_core_rst_sync (
     .clk      (core_clk),
