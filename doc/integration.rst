@@ -82,8 +82,11 @@ Clocks and resets
 =================
 
 - Three clock domains, asynchronous to each other: core (``core_clk``), AXI (``axi_aclk``) and
-  APB (``PCLK``). The core clock must be at least as fast as ``PCLK`` (the register wait-state
-  bound depends on it); the AXI clock has no ratio constraint.
+  APB (``PCLK``). The core clock must be at least as fast as ``PCLK``; the register wait-state
+  bound depends on the ratio (doc/registers.rst, clock domains and wait states): at most 8
+  ``PCLK`` wait states (``MAX_WAIT_STATES``) while the core clock runs at least 1.6 times as
+  fast as ``PCLK``, 5 at the stated clocks, up to 11 with the core clock equal to ``PCLK``. The
+  AXI clock has no ratio constraint.
 - Every domain crossing inside the block goes through the common cells: asynchronous FIFOs with
   Gray pointers between core and AXI, the request/acknowledge handshake synchronizer between APB
   and core, two-flop synchronizers for quasi-static levels. The integrator adds none.

@@ -62,10 +62,18 @@ core
     Held in the core domain (status, pointers, counters, timer, error capture). Reads and writes
     cross through the same synchronizer and hold ``PREADY`` low until the core answers.
 
-A crossing access takes a synchronization into the core domain, one core cycle of service and a
-synchronization back: at the stated clocks (core 500 MHz, APB 100 MHz) it completes within
-``MAX_WAIT_STATES`` = 8 ``PCLK`` wait states. The bound assumes a core clock at least as fast as
-``PCLK``. Software must not assume a fixed number of wait states. Only one access is in flight
+A crossing access takes a synchronization into the core domain, the core's service and a
+synchronization back. From the edge that ends the setup phase, the response leaves the core
+within ``WAIT_CORE_CYCLES`` = 8 core periods (up to one period to the first core edge, one of
+sampling uncertainty, two synchronizer stages, the capture, three cycles of service and the
+response toggle); the response then takes at most ``WAIT_PCLK_CYCLES`` = 3 ``PCLK`` cycles
+beyond the first ``PCLK`` edge after it (one of sampling uncertainty, the second synchronizer
+stage and the capture). So an access completes within
+``WAIT_PCLK_CYCLES`` + ceil(``WAIT_CORE_CYCLES`` x core period / ``PCLK`` period) wait states
+at any allowed ratio (a core clock at least as fast as ``PCLK``, doc/integration.rst): 5 at the
+stated clocks (core 500 MHz, APB 100 MHz), ``MAX_WAIT_STATES`` = 8 while the core clock runs at
+least 1.6 times as fast as ``PCLK``, 11 with the core clock equal to ``PCLK``. Software must
+not assume a fixed number of wait states. Only one access is in flight
 at a time, as APB4 requires.
 
 ``PSLVERR``

@@ -177,9 +177,11 @@ PCLK 100 MHz (10 ns):
 - response: two synchronizer flops and the capture in the APB domain: 3 PCLK cycles (up to 4).
 
 That is about 14 to 18 ns in the core domain, then 3 to 4 PCLK cycles: 4 wait states in the
-usual case and at most 6, below ``FV_MAX_WAIT_STATES`` = 8. The smoke simulation run during
-design measured 4 wait states on every crossing access. The bound needs a core clock at least
-as fast as PCLK (doc/integration.rst). Local accesses have no wait state.
+usual case and at most 5, below ``FV_MAX_WAIT_STATES`` = 8. The smoke simulation run during
+design measured 4 wait states on every crossing access. At other clock ratios the bound is
+``FV_WAIT_PCLK_CYCLES`` + ceil(``FV_WAIT_CORE_CYCLES`` x core period / PCLK period)
+(doc/registers.rst, clock domains and wait states): 8 from a core clock 1.6 times as fast as
+PCLK, 11 with equal clocks. Local accesses have no wait state.
 
 Interrupts and event merging
 ----------------------------

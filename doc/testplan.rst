@@ -439,7 +439,8 @@ its output must equal the reconstruction read back from memory.
      - registered
    * - IDR plus P frames of one channel
      - MB types, partitions, intra modes, QP
-     - ``fv_venc_enc_ipp_multicam``, ``fv_venc_enc_ipp_sensor``
+     - ``fv_venc_enc_ipp_multicam``, ``fv_venc_enc_ipp_sensor``,
+       ``fv_venc_enc_ipp_fast_pclk_multicam`` (PCLK at the core clock's 500 MHz)
      - cmd
      - registered
    * - NV12 and I420 input with stride
@@ -591,8 +592,10 @@ expected values come from sw/regs/fv_venc_regs.csv.
    * - Register map: reset values, access types, reserved bits, PSLVERR cases, PSTRB merge, wait
        states
      - every register read after reset; each PSLVERR rule; partial strobes on multi-byte fields;
-       wait states within 8 PCLK
-     - ``fv_venc_regs_multicam``, ``fv_venc_regs_sensor``
+       wait states within the bound at the clock ratio (doc/registers.rst; 5 at the stated
+       clocks, 11 with PCLK at the core clock's 500 MHz)
+     - ``fv_venc_regs_multicam``, ``fv_venc_regs_sensor``, ``fv_venc_regs_fast_pclk_multicam``
+       (PCLK 500 MHz)
      - sv
      - registered
    * - Core-domain register copies: every copied field, byte addresses and sizes, side effects

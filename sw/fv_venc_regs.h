@@ -17,8 +17,19 @@
 #define FV_CH_STRIDE                          0x100u
 /* Value of ID.ID (ASCII FVEN) */
 #define FV_ID_VALUE                           0x4656454Eu
-/* Upper bound on PREADY wait states of one access at the stated clocks */
+/* Upper bound on PREADY wait states of one access while the core clock runs at least 1.6 times
+ * as fast as PCLK (5 at the stated clocks); at a lower ratio the bound is WAIT_PCLK_CYCLES +
+ * ceil(WAIT_CORE_CYCLES x core period / PCLK period), 11 with the core clock equal to PCLK
+ */
 #define FV_MAX_WAIT_STATES                    8u
+/* Core periods from the end of an access's setup phase within which the core's response leaves
+ * for the APB domain (wait-state bound)
+ */
+#define FV_WAIT_CORE_CYCLES                   8u
+/* PCLK cycles of the wait-state bound after the first PCLK edge that follows the core's
+ * response
+ */
+#define FV_WAIT_PCLK_CYCLES                   3u
 #define FV_CH_OFS(ch, ofs) (FV_CH_BASE + (uint32_t)(ch) * FV_CH_STRIDE + (ofs))
 
 

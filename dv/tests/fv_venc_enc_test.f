@@ -4,6 +4,7 @@
 +incdir+dv/agents/axi
 +incdir+dv/agents/apb
 dv/model/fvm_dpi_pkg.sv
+dv/agents/apb/fv_regs_pkg.sv
 dv/assert/top/fv_chk_log_pkg.sv
 dv/assert/axi/fv_axi_protocol_chk.sv
 dv/assert/apb/fv_apb_protocol_chk.sv
@@ -58,7 +59,6 @@ dv/assert/ec/fv_ec_bind.sv
 dv/assert/ec/fv_nal_chk.sv
 dv/assert/ec/fv_nal_bind.sv
 dv/agents/axi/fv_axi_pkg.sv
-dv/agents/apb/fv_regs_pkg.sv
 dv/agents/apb/fv_apb_pkg.sv
 dv/env/fv_env_pkg.sv
 dv/agents/axi/fv_axi_if.sv

@@ -332,6 +332,10 @@ class fv_venc_reg_model;
     cmp_num("CH_STRIDE", const_value("CH_STRIDE"), longint'(fv_regs_pkg::FV_CH_STRIDE));
     cmp_num("MAX_WAIT_STATES", const_value("MAX_WAIT_STATES"),
             longint'(fv_regs_pkg::FV_MAX_WAIT_STATES));
+    cmp_num("WAIT_CORE_CYCLES", const_value("WAIT_CORE_CYCLES"),
+            longint'(fv_regs_pkg::FV_WAIT_CORE_CYCLES));
+    cmp_num("WAIT_PCLK_CYCLES", const_value("WAIT_PCLK_CYCLES"),
+            longint'(fv_regs_pkg::FV_WAIT_PCLK_CYCLES));
     cmp_num("APB_ADDR_W", const_value("APB_ADDR_W"), longint'(fv_regs_pkg::FV_APB_ADDR_W));
     cmp_num("ID_VALUE", const_value("ID_VALUE"), longint'(fv_regs_pkg::FV_ID_VALUE));
     `FV_TB_ENUM(FSTAT, OK);

@@ -21,8 +21,8 @@
 //   against a model; CH_ABORT of an idle channel raises ABORT_DONE and clears CH_CTRL.EN;
 // - TIMER_PRESCALE changes the tick rate; CTRL.SOFT_RST keeps the register file, clears the
 //   enables and resets the core registers;
-// - wait states: none for apb-domain accesses and shadow reads, 1 to MAX_WAIT_STATES (the
-//   description's constant, 8) for crossing accesses, at most MAX_WAIT_STATES for every access;
+// - wait states: none for apb-domain accesses and shadow reads, at least 1 for crossing
+//   accesses, at most the bound at the clock ratio in use (fv_venc_top_env) for every access;
 //   random APB idle gaps and PPROT.
 // +fv_flip_rst=<addr>:<bit> inverts one expected reset bit (the test must then fail); with
 // +fv_flip_expect as well, the test passes only when exactly that mismatch was reported.

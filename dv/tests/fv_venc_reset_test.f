@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+dv/agents/apb
+dv/agents/apb/fv_regs_pkg.sv
 dv/assert/top/fv_chk_log_pkg.sv
 dv/assert/axi/fv_axi_protocol_chk.sv
 dv/assert/apb/fv_apb_protocol_chk.sv
@@ -26,7 +27,6 @@ dv/assert/src/fv_src_chk.sv
 dv/assert/src/fv_src_bind.sv
 dv/assert/rc/fv_rc_chk.sv
 dv/assert/rc/fv_rc_bind.sv
-dv/agents/apb/fv_regs_pkg.sv
 dv/tests/tb_fv_venc_if.sv
 dv/tests/fv_venc_top_cfg.sv
 dv/tests/fv_venc_reg_model.sv

@@ -4,8 +4,10 @@
 // expectations (fv_venc_reg_model, whose problems start() reports as failures), reset control,
 // a cycle watchdog and the failure log.
 // Every APB access goes through access(), which checks what holds for every access of the
-// register port: PREADY within MAX_WAIT_STATES wait states (doc/registers.rst, clock domains
-// and wait states), PRDATA zero on a read with PSLVERR (doc/registers.rst, PSLVERR). The APB
+// register port: PREADY within the wait-state bound at the clock ratio in use, WAIT_PCLK_CYCLES
+// + ceil(WAIT_CORE_CYCLES x core period / PCLK period) with the periods measured at start()
+// (doc/registers.rst, clock domains and wait states), PRDATA zero on a read with PSLVERR
+// (doc/registers.rst, PSLVERR). The APB
 // idle gap between accesses is random (idle_min..idle_max PCLK cycles) and PPROT random (it is
 // ignored by the block).
 class fv_venc_top_env #(
@@ -40,6 +42,9 @@ class fv_venc_top_env #(
   // Wait-state statistics per class of access
   int unsigned n_access;
   int unsigned max_wait_seen;
+  // Clock periods measured at start() (time units of this file)
+  realtime core_period;
+  realtime pclk_period;
 
   function new(virtual tb_fv_venc_top_if vif,
                virtual fv_axi_if #(
@@ -57,6 +62,8 @@ class fv_venc_top_env #(
     max_errors_shown    = 100;
     n_access            = 0;
     max_wait_seen       = 0;
+    core_period         = 0;
+    pclk_period         = 0;
     apb                 = new(apb_vif);
     mem_cfg             = new();
     mem_cfg.max_rd_out  = MAX_RD_OUT;
@@ -90,7 +97,41 @@ class fv_venc_top_env #(
     foreach (rm.msgs[i]) fail({"register map: ", rm.msgs[i]});
     apb.start();
     mem.start();
+    fork
+      measure_clocks();
+    join_none
   endtask
+
+  // Periods of the core clock and PCLK: time between two rising edges of each.
+  task automatic measure_clocks();
+    realtime t0;
+    fork
+      begin
+        @(posedge vif.core_clk);
+        t0 = $realtime;
+        @(posedge vif.core_clk);
+        core_period = $realtime - t0;
+      end
+      begin
+        realtime p0;
+        @(posedge vif.PCLK);
+        p0 = $realtime;
+        @(posedge vif.PCLK);
+        pclk_period = $realtime - p0;
+      end
+    join
+  endtask
+
+  // Wait-state bound of a register access at the measured clock ratio (doc/registers.rst,
+  // clock domains and wait states); 0 while a period is not yet measured.
+  function int unsigned wait_bound();
+    if (core_period <= 0 || pclk_period <= 0) return 0;
+    return int'(rm.const_value(
+      "WAIT_PCLK_CYCLES"
+    )) + int'($ceil(
+      real'(rm.const_value("WAIT_CORE_CYCLES")) * core_period / pclk_period
+    ));
+  endfunction
 
   // Assert the three resets together (doc/integration.rst, clocks and resets). At time zero a
   // two-state simulator starts every flop at a random value, the reset synchronizers included:
@@ -166,16 +207,15 @@ class fv_venc_top_env #(
     n_access++;
     if (t.wait_states > max_wait_seen) max_wait_seen = t.wait_states;
     if (t.timed_out) fail({where(a), ": no PREADY: ", t.to_string()});
-    else if (t.wait_states > int'(rm.const_value("MAX_WAIT_STATES")))
+    else if (wait_bound() == 0) fail({where(a), ": clock periods not measured before an access"});
+    else if (t.wait_states > wait_bound())
       fail($sformatf(
-           "%s: %0d wait states, the bound is FV_MAX_WAIT_STATES = %0d: %s",
+           "%s: %0d wait states, the bound at this clock ratio is %0d: %s",
            where(
              a
            ),
            t.wait_states,
-           int'(rm.const_value(
-             "MAX_WAIT_STATES"
-           )),
+           wait_bound(),
            t.to_string()
            ));
     if (!write && t.slverr && t.rdata != 0)

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +incdir+dv/agents/axi
 +incdir+dv/agents/apb
+dv/agents/apb/fv_regs_pkg.sv
 dv/assert/top/fv_chk_log_pkg.sv
 dv/assert/axi/fv_axi_protocol_chk.sv
 dv/assert/apb/fv_apb_protocol_chk.sv
@@ -55,7 +56,6 @@ dv/assert/ec/fv_ec_bind.sv
 dv/assert/ec/fv_nal_chk.sv
 dv/assert/ec/fv_nal_bind.sv
 dv/agents/axi/fv_axi_pkg.sv
-dv/agents/apb/fv_regs_pkg.sv
 dv/agents/apb/fv_apb_pkg.sv
 dv/agents/axi/fv_axi_if.sv
 dv/agents/apb/fv_apb_if.sv

@@ -65,6 +65,7 @@ module tb_fv_env_producer;
     .MAX_WAIT_STATES(8)
   ) u_apb_chk (
     .PCLK   (pclk),
+    .ref_clk(1'b0),
     .PRESETn(presetn),
     .PSEL   (apb.PSEL),
     .PENABLE(apb.PENABLE),

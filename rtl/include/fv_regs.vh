@@ -19,8 +19,15 @@ localparam integer FV_CH_BASE = 256;
 localparam integer FV_CH_STRIDE = 256;
 // Value of ID.ID (ASCII FVEN)
 localparam [31:0] FV_ID_VALUE = 32'h4656454E;
-// Upper bound on PREADY wait states of one access at the stated clocks
+// Upper bound on PREADY wait states of one access while the core clock runs at least 1.6 times as
+// fast as PCLK (5 at the stated clocks); at a lower ratio the bound is WAIT_PCLK_CYCLES +
+// ceil(WAIT_CORE_CYCLES x core period / PCLK period), 11 with the core clock equal to PCLK
 localparam integer FV_MAX_WAIT_STATES = 8;
+// Core periods from the end of an access's setup phase within which the core's response leaves for
+// the APB domain (wait-state bound)
+localparam integer FV_WAIT_CORE_CYCLES = 8;
+// PCLK cycles of the wait-state bound after the first PCLK edge that follows the core's response
+localparam integer FV_WAIT_PCLK_CYCLES = 3;
 localparam integer FV_DOM_APB = 0;
 localparam integer FV_DOM_SHADOW = 1;
 localparam integer FV_DOM_CORE = 2;

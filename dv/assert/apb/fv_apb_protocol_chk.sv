@@ -6,7 +6,10 @@
 // - PADDR, PWRITE, PPROT, PSTRB (and PWDATA of a write) stable and PSEL held from the setup
 //   phase to the completing cycle; PSTRB low for reads;
 // - slave side: PSLVERR high only in the completing cycle (PSEL, PENABLE and PREADY high); with
-//   MAX_WAIT_STATES above zero, at most that many wait states per access;
+//   MAX_WAIT_STATES above zero, at most that many wait states per access, plus, with
+//   WAIT_REF_CYCLES above zero, ceil(WAIT_REF_CYCLES x ref_clk period / PCLK period) for a slave
+//   whose accesses cross to the clock ref_clk (the periods measured here between rising edges;
+//   ref_clk is unused otherwise);
 // - no X on PSEL, on the request while PSEL is high, on PREADY in the access phase, nor on
 //   PSLVERR and (reads) PRDATA in the completing cycle.
 // Every failure goes to fv_chk_log under a rule name apb_*.
@@ -14,9 +17,11 @@ module fv_apb_protocol_chk
   import fv_chk_log_pkg::*;
 #(
   parameter int ADDR_W          = 16,
-  parameter int MAX_WAIT_STATES = 0
+  parameter int MAX_WAIT_STATES = 0,
+  parameter int WAIT_REF_CYCLES = 0
 ) (
   input logic              PCLK,
+  input logic              ref_clk,
   input logic              PRESETn,
   input logic              PSEL,
   input logic              PENABLE,
@@ -86,9 +91,31 @@ module fv_apb_protocol_chk
         else if (access_wait) wait_cnt <= wait_cnt + 1;
         else wait_cnt <= 0;
       end
+      // Bound: fixed, or scaled with the measured clock ratio (0 until both periods are
+      // measured, so that an access waiting then fails).
+      realtime pclk_edge_t = 0;
+      realtime ref_edge_t = 0;
+      realtime pclk_period = 0;
+      realtime ref_period = 0;
+      int      wait_bound;
+      always @(posedge PCLK) begin
+        if (pclk_edge_t > 0) pclk_period = $realtime - pclk_edge_t;
+        pclk_edge_t = $realtime;
+      end
+      if (WAIT_REF_CYCLES > 0) begin : g_ref
+        always @(posedge ref_clk) begin
+          if (ref_edge_t > 0) ref_period = $realtime - ref_edge_t;
+          ref_edge_t = $realtime;
+        end
+        assign wait_bound = (pclk_period > 0 && ref_period > 0) ? MAX_WAIT_STATES + int'($ceil(
+          real'(WAIT_REF_CYCLES) * ref_period / pclk_period
+        )) : 0;
+      end else begin : g_fixed
+        assign wait_bound = MAX_WAIT_STATES;
+      end
       a_wait_states :
-      assert property (access_wait |-> wait_cnt < MAX_WAIT_STATES)
-      else fail("apb_wait", $sformatf("more than %0d wait states", MAX_WAIT_STATES));
+      assert property (access_wait |-> wait_cnt < wait_bound)
+      else fail("apb_wait", $sformatf("more than %0d wait states", wait_bound));
     end
   endgenerate
 

@@ -3,11 +3,12 @@
 // the interrupt status, enable, W1C and set vectors. File lists that read this file also read
 // dv/assert/sched/fv_sch_regs_chk.sv.
 bind fv_sch_regs fv_sch_regs_chk #(
-  .NUM_CH         (NUM_CH),
-  .NCAUSE         (NCAUSE),
-  .RSP_W          (RSP_W),
-  .EV_W           (EV_W),
-  .MAX_WAIT_STATES(FV_MAX_WAIT_STATES)
+  .NUM_CH          (NUM_CH),
+  .NCAUSE          (NCAUSE),
+  .RSP_W           (RSP_W),
+  .EV_W            (EV_W),
+  .WAIT_PCLK_CYCLES(FV_WAIT_PCLK_CYCLES),
+  .WAIT_CORE_CYCLES(FV_WAIT_CORE_CYCLES)
 ) u_fv_sch_regs_chk (
   .apb_clk         (apb_clk),
   .apb_rst_n       (apb_rst_n),

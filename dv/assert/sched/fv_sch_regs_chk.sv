@@ -1,7 +1,8 @@
 // fv_sch_regs_chk: bound checker of fv_sch_regs (register file, crossings, interrupts).
 // APB slave: PSLVERR only in the completing cycle, PRDATA zero on a failed read, no wait state
-//   for a local access, at most FV_MAX_WAIT_STATES (8) wait states for a crossing one, no X on
-//   the response.
+//   for a local access, for a crossing one at most the bound of doc/registers.rst at the clock
+//   ratio in use (WAIT_PCLK_CYCLES + ceil(WAIT_CORE_CYCLES x clk period / apb_clk period), the
+//   periods measured here between rising edges), no X on the response.
 // Crossings: one request in flight at a time (a new request only after the response of the
 //   last was taken), a response only while the slave waits for it, the core answers a request
 //   three cycles after taking it, responses and event records held until taken, the command
@@ -13,11 +14,12 @@
 // Soft reset: the reset request is high only while SOFT_RST reads 1 in the core, and rises only
 //   after the command processor and the memory port were idle.
 module fv_sch_regs_chk #(
-  parameter int NUM_CH          = 8,
-  parameter int NCAUSE          = 6,
-  parameter int RSP_W           = 33,
-  parameter int EV_W            = 10,
-  parameter int MAX_WAIT_STATES = 8
+  parameter int NUM_CH           = 8,
+  parameter int NCAUSE           = 6,
+  parameter int RSP_W            = 33,
+  parameter int EV_W             = 10,
+  parameter int WAIT_PCLK_CYCLES = 3,   // wait-state bound: apb_clk cycles
+  parameter int WAIT_CORE_CYCLES = 8    // wait-state bound: clk periods
 ) (
   // APB domain
   input logic                     apb_clk,
@@ -79,9 +81,31 @@ module fv_sch_regs_chk #(
     access_done && PSLVERR && !PWRITE |-> PRDATA == 32'd0);
   a_local_no_wait :
   assert property (@(posedge apb_clk) disable iff (!apb_rst_n) apb_setup && !apb_cross |=> PREADY);
+  // Wait-state bound at the clock ratio in use; 0 until both periods are measured (an access
+  // waiting then fails).
+  realtime apb_edge_t = 0;
+  realtime core_edge_t = 0;
+  realtime apb_period = 0;
+  realtime core_period = 0;
+  int      wait_bound;
+
+  always @(posedge apb_clk) begin
+    if (apb_edge_t > 0) apb_period = $realtime - apb_edge_t;
+    apb_edge_t = $realtime;
+  end
+
+  always @(posedge clk) begin
+    if (core_edge_t > 0) core_period = $realtime - core_edge_t;
+    core_edge_t = $realtime;
+  end
+
+  assign wait_bound = (apb_period > 0 && core_period > 0) ? WAIT_PCLK_CYCLES + int'($ceil(
+    real'(WAIT_CORE_CYCLES) * core_period / apb_period
+  )) : 0;
+
   a_wait_bound :
   assert property (@(posedge apb_clk) disable iff (!apb_rst_n)
-    access_wait |-> wait_cnt < MAX_WAIT_STATES);
+    access_wait |-> wait_cnt < wait_bound);
   a_resp_known :
   assert property (@(posedge apb_clk) disable iff (!apb_rst_n) access_done |-> !$isunknown(
     {PSLVERR, PRDATA}

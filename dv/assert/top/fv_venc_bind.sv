@@ -1,10 +1,13 @@
 // fv_venc_bind: binds the AXI4 and APB4 protocol checkers to every instance of fv_venc, on its
 // top-level ports. The limits come from fv_venc's own parameters. The memory port issues
 // beat-aligned bursts only (doc/interfaces.rst, memory-port client interface), so the AXI
-// checker also requires aligned addresses. An APB access completes within FV_MAX_WAIT_STATES
-// (8) wait states at the stated clocks (doc/registers.rst, clock domains and wait states).
-// File lists that read this file also read dv/assert/top/fv_chk_log_pkg.sv,
-// dv/assert/axi/fv_axi_protocol_chk.sv and dv/assert/apb/fv_apb_protocol_chk.sv.
+// checker also requires aligned addresses. An APB access completes within FV_WAIT_PCLK_CYCLES +
+// ceil(FV_WAIT_CORE_CYCLES x core period / PCLK period) wait states at any allowed clock ratio
+// (doc/registers.rst, clock domains and wait states; 8 at the stated clocks' ratio or above
+// 1.6), which the APB checker measures on core_clk and PCLK.
+// File lists that read this file also read dv/agents/apb/fv_regs_pkg.sv before it,
+// dv/assert/top/fv_chk_log_pkg.sv, dv/assert/axi/fv_axi_protocol_chk.sv and
+// dv/assert/apb/fv_apb_protocol_chk.sv.
 bind fv_venc fv_axi_protocol_chk #(
   .DATA_W    (AXI_DATA_W),
   .ADDR_W    (AXI_ADDR_W),
@@ -56,9 +59,11 @@ bind fv_venc fv_axi_protocol_chk #(
 
 bind fv_venc fv_apb_protocol_chk #(
   .ADDR_W         (APB_ADDR_W),
-  .MAX_WAIT_STATES(8)
+  .MAX_WAIT_STATES(fv_regs_pkg::FV_WAIT_PCLK_CYCLES),
+  .WAIT_REF_CYCLES(fv_regs_pkg::FV_WAIT_CORE_CYCLES)
 ) u_fv_apb_protocol_chk (
   .PCLK   (PCLK),
+  .ref_clk(core_clk),
   .PRESETn(PRESETn),
   .PSEL   (PSEL),
   .PENABLE(PENABLE),
