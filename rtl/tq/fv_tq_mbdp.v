@@ -414,10 +414,27 @@ module fv_tq_mbdp #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // Quantization: 4x4/AC blocks from fwd4 (cycles 8..31), DC blocks at 32, 33, 34
-  wire            tq_q_ydc = tq_run && (tq_cyc == TQ_C_QYDC);
-  wire            tq_q_cb = tq_run && (tq_cyc == TQ_C_QCB);
-  wire            tq_q_cr = tq_run && (tq_cyc == TQ_C_QCR);
+  // Quantization: 4x4/AC blocks from fwd4 (cycles 8..31), DC blocks at 32, 33, 34. The DC
+  // cycle flags are registers, decoded one cycle ahead (tq_cyc advances by one every cycle of
+  // a run, from 0 to past TQ_C_QCR): they select the 256-bit quantizer input and its QP, and a
+  // decode of the schedule counter in front of that select and the multiplier exceeds the
+  // 2 ns cycle.
+  reg tq_q_ydc;  // cycle TQ_C_QYDC of a run
+  reg tq_q_cb;  // cycle TQ_C_QCB
+  reg tq_q_cr;  // cycle TQ_C_QCR
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tq_q_ydc <= 1'b0;
+      tq_q_cb  <= 1'b0;
+      tq_q_cr  <= 1'b0;
+    end else begin
+      tq_q_ydc <= tq_run && (tq_cyc == TQ_C_QYDC - 7'd1);
+      tq_q_cb  <= tq_run && (tq_cyc == TQ_C_QCB - 7'd1);
+      tq_q_cr  <= tq_run && (tq_cyc == TQ_C_QCR - 7'd1);
+    end
+  end
+
   wire            tq_q_in = tq_fwd_valid || tq_q_ydc || tq_q_cb || tq_q_cr;
   wire            tq_q_chroma = tq_fwd_valid ? tq_fwd_e[4] : !tq_q_ydc;
   reg     [255:0] tq_q_din;
