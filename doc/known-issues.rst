@@ -318,45 +318,57 @@ one-row slices, multi-camera):
   reads averaged under two beats), in which case the stimulus, not the port, must change (more
   channels or clients reading at once). AxQOS matched CH_QOS on every burst of that run.
 
-Timing at the slow corner against the clocks of the requirements, data paths only (the recovery
-and removal checks of the unbuffered reset nets wait for the layout flow, syn/sta.tcl):
+Timing against the clocks of the requirements with syn/fv_venc.sdc and syn/fv_unit.sdc (ports:
+a quarter period maximum and 0 minimum delay, BUFx2_ASAP7_75t_R drive, 3.898 fF load; clock
+uncertainty 5 % of the period for setup, 20 ps for hold), data paths only (the recovery and
+removal checks of the unbuffered reset nets wait for the layout flow, syn/sta.tcl), ideal
+clocks, no buffering of high-fanout nets and no hold repair (both come with the layout flow);
+setup at the slow corner, hold at the fast corner:
 
-- ``make synth`` (bottom-up: one ORFS run per unit, the top level with the units as black
-  boxes, OpenSTA of the assembled design; doc/integration.rst, synthesis), multi-camera:
-  incomplete (19 December). On a machine loaded near 30 the unit runs at nice 10 advanced
-  slowly: md's run (714,392 cells before its last changes) was stopped after 70 minutes, 36 of
-  them in ABC's mapping, to free a synthesis slot, and rfc's run was stopped unfinished at the
-  end of the work period. Synthesized with their instances' parameters: the top level, fme
-  (the netlist of the same day's ``make synth SYNTH_TOP=fv_fme``, whose parameters equal the
-  instance's), ime, rfn, nal, nbr, mem_port, sch_regs, sch_cmd, src and rc (figures in
-  README.md). md, rfc, tq, mc, dbf and vlc were timed as port-only stubs (``syn/fv_synth.py
-  --stub``): their inside and every path through their ports are not timed, and the script
-  reports the run as incomplete. Over what was timed, worst setup slack: core_clk +351.8 ps
-  (inside fme, as on its own), axi_aclk +1,552.6 ps (m_axi_rvalid to the R FIFO of mem_port),
-  PCLK +6,581.4 ps (PADDR to sch_regs); no violating endpoint among the worst 2,000 of each
-  path group. Worst paths between units among them: rfn to fme +358.5 ps (u_load.ld_rs to a
-  reference-bank write address), sch_regs to sch_cmd +409.0 ps, nal to sch_cmd +543.4 ps, nal
-  to mem_port +576.3 ps. Every crossing constraint found its registers (the Gray pointers and
-  their shared most significant bits, the FIFO data arrays, the handshake toggles and
-  payloads), and no path between two domains runs outside the crossing cells.
-- ``make synth``, sensor-node configuration: not run; the multi-camera unit runs took the two
-  synthesis slots of the machine until the end of the work period.
+- Netlists: the bottom-up ``make synth`` run of the multi-camera configuration on the tree
+  before this SDC (20 December; every unit and the top level synthesized with its instance's
+  parameters, fv_md in 88 minutes); the synthesis takes only the clock period from the SDC,
+  which is unchanged. Re-timed with the SDC as it is now by OpenSTA: each unit alone by
+  syn/sta.tcl with syn/fv_unit.sdc, the assembled design by syn/sta_top.tcl with
+  syn/fv_venc.sdc, at both corners (as ``make synth`` runs them now). fv_tq_mb was synthesized
+  again after its change by ``make synth SYNTH_TOP=fv_tq_mb SYNTH_F=rtl/tq/tq.f
+  SYNTH_SDC=syn/fv_unit.sdc``; that netlist is the one timed. The sensor-node configuration is
+  not synthesized.
+- Assembled design, setup (slow corner): core_clk -304.0 ps, a miss: 12 endpoints, all from
+  rfc's belt read valid (u_rfc/u_bank.s6_v_q[2]) into mc's luma read (u_mc/u_lrd.rb_ready_q,
+  is_out_q, rb_wslot_q, rb_wadr_n_q): rfc's output inverter drives 225 fF of mc's loads
+  unbuffered (1,454 ps); with the previous SDC the same path missed by 204.0 ps. No other
+  endpoint misses among the worst 2,000 of each path group; the next worst core_clk path is
+  +23.2 ps (inside dbf, its state to a line-buffer address). axi_aclk +1,389.2 ps
+  (m_axi_rvalid to the R FIFO), PCLK +1,822.5 ps. Every crossing constraint found its
+  registers and no path between two domains runs outside the crossing cells.
+- Assembled design, hold (fast corner): misses at core_clk -22.0 ps (14,137 endpoints, every one
+  a register into a fakeram or fakeregfile input: the macros' 50 ps hold time is above a
+  flip-flop's clock-to-output), axi_aclk -5.8 ps (803 endpoints, AXI input ports such as
+  m_axi_rid into the R FIFO's registers) and PCLK -1.5 ps (PENABLE into the APB slave's
+  state); no miss between standard-cell registers. These need hold buffers, which the layout
+  flow inserts after clock-tree synthesis; ``make pnr`` has not run.
+- Units alone with syn/fv_unit.sdc, worst setup slack (slow corner) / hold slack (fast
+  corner), ps: md -18.1 / -62.8, fme -91.8 / -62.8, ime +339.6 / -10.0, rfn +490.0 / -11.6,
+  rfc +196.4 / -27.0, tq_mb +40.1 / -62.8, mc +212.3 / -62.8, dbf +23.2 / -62.8, vlc +553.5 /
+  -62.8, nal +145.2 / -62.8, nbr +401.3 / -18.6, mem_port +456.8 / -28.6 (its clk domain only;
+  the AXI side is timed in the assembled design), sch_regs +1,098.9 / -10.9 (likewise),
+  sch_cmd -21.4 / -62.8, src +661.2 / -44.9, rc +560.7 / -21.8. Every unit misses hold: input
+  ports into registers (the 0 minimum input delay with no neighbour's clock-to-output) and
+  registers into the macros (as above). Setup misses, all from input ports with the quarter
+  period of input delay, none between registers: fme (360 endpoints: rfn_fme_bw_addr and the
+  other bank write ports each drive the inputs of about 90 macros, 450 fF unbuffered; the same
+  paths from rfn's registers meet by 258.5 ps in the assembled design), sch_cmd (8 endpoints:
+  sch_reg_desc_head into the descriptor-fetch address of fv_sch_dma, sch_reg_tdiv into the
+  timer; met in the assembled design), md (6 endpoints: md_nbr_cr_valid into the Intra4x4
+  prediction registers u_l.u_i4.md_i4_p_pred_q; from nbr's register the assembled path meets
+  by 327.6 ps).
 - The crossing check of ``make synth`` classifies a path between two clocks as covered by the
   name of the register it starts at (the crossing cells' registers); a register of another
   module with one of those names would pass unnoticed. The asynchronous FIFOs and the
   handshakes each get one bound (2000 ps), not one per direction.
 - The summary's paths between units are taken from the worst 2,000 endpoints of each path
   group; a path between units with more slack than those is not listed.
-- Units on their own with syn/fv_unit.sdc (2 ns, a quarter period of input and output delay),
-  each by ``make synth SYNTH_TOP=<top> SYNTH_F=<file list> SYNTH_SDC=syn/fv_unit.sdc``:
-  fv_tq_mb (rtl/tq/tq.f) +61.9 ps, fv_src (rtl/src/src.f) +761.2 ps, fv_rc (rtl/rc/rc.f)
-  +666.4 ps, fv_rfc (rtl/refc/refc.f) +296.4 ps, fv_ime (rtl/ime/ime.f) +447.7 ps, fv_dbf
-  (rtl/dbf/dbf.f) +123.2 ps, fv_vlc (rtl/ec/ec.f) +617.9 ps, fv_nal (rtl/ec/nal.f) +162.7 ps,
-  fv_mc (rtl/tq/mc.f) +423.3 ps, fv_rfn (rtl/fme/rfn.f) +596.1 ps, fv_nbr (rtl/nbr/nbr.f)
-  +508.5 ps, fv_fme (rtl/fme/fme.f) +351.8 ps (repeated on 19 December, unchanged),
-  fv_md (rtl/md/md.f) +327.1 ps (before its last
-  changes, above), fv_sch_cmd (rtl/sched/sched_cmd.f) +160.9 ps (before the aborted-run end
-  change).
 
 Flip-flop registers above 4 Kbit (``make ff-arrays``, both configurations; the memory passes of
 the synthesis flow leave them as flip-flops). Each belongs behind the RAM wrappers or needs a
@@ -416,5 +428,6 @@ Checks not yet run
   ``fv_venc_top_desc_sensor`` needs a whole-encoder build of the mutated copy, is the longest.
 - pnr (layout of the smallest configuration, gate-level reset check): not run; it needs the
   whole design.
-- synth: the bottom-up run of the multi-camera configuration is incomplete and the sensor-node
-  configuration is not synthesized (above, timing).
+- synth: the sensor-node configuration is not synthesized, and the multi-camera figures above
+  are OpenSTA re-timings of netlists synthesized before the SDC change (above, timing), not
+  one ``make synth`` run of this tree.
