@@ -453,7 +453,8 @@ its output must equal the reconstruction read back from memory.
      - registered
    * - IDR plus P frames of one channel
      - MB types, partitions, intra modes, QP
-     - ``fv_venc_enc_ipp_multicam``, ``fv_venc_enc_ipp_sensor``
+     - ``fv_venc_enc_ipp_multicam``, ``fv_venc_enc_ipp_sensor``,
+       ``fv_venc_enc_ipp_fast_pclk_multicam`` (PCLK at the core clock's 500 MHz)
      - cmd
      - registered
    * - NV12 and I420 input with stride
@@ -565,6 +566,13 @@ its output must equal the reconstruction read back from memory.
        ``fv_venc_top_rst_started_multicam``, ``fv_venc_top_rst_started_sensor``
      - sv
      - registered
+   * - Test mode: every reset net follows its pin (doc/integration.rst, design for test)
+     - with test_en = 1, each pin raised and lowered alone and all three together; CTRL.SOFT_RST
+       written: the soft-reset request rises and the unit and AXI reset nets stay with their pins;
+       each net compared with its pin at every rising edge of the three clocks
+     - ``fv_venc_top_test_en_multicam``, ``fv_venc_top_test_en_sensor``
+     - sv
+     - registered
    * - Scheduling: EDF among real-time channels, WRR among best-effort channels
      - EDF order; WRR quanta 1 and 4; deadline wrap
      - ``fv_venc_sched_multicam``
@@ -611,8 +619,10 @@ expected values come from sw/regs/fv_venc_regs.csv.
    * - Register map: reset values, access types, reserved bits, PSLVERR cases, PSTRB merge, wait
        states
      - every register read after reset; each PSLVERR rule; partial strobes on multi-byte fields;
-       wait states within 8 PCLK
-     - ``fv_venc_regs_multicam``, ``fv_venc_regs_sensor``
+       wait states within the bound at the clock ratio (doc/registers.rst; 5 at the stated
+       clocks, 11 with PCLK at the core clock's 500 MHz)
+     - ``fv_venc_regs_multicam``, ``fv_venc_regs_sensor``, ``fv_venc_regs_fast_pclk_multicam``
+       (PCLK 500 MHz)
      - sv
      - registered
    * - Core-domain register copies: every copied field, byte addresses and sizes, side effects
