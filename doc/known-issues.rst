@@ -318,6 +318,20 @@ one-row slices, multi-camera):
   bounded below 32 by their return buffers and order queues (doc/mem.rst, sizes; the run's
   reads averaged under two beats), in which case the stimulus, not the port, must change (more
   channels or clients reading at once). AxQOS matched CH_QOS on every burst of that run.
+- ``fv_venc_enc_big_slice_multicam`` and ``fv_venc_enc_big_slice_sensor`` fail: a slice larger
+  than its bitstream ring, admitted to an empty ring, waits for ring space inside the packer
+  with CH_STATUS.RING_STALL 0; CH_ABORT of its channel never completes (no ABORT_DONE 20,000
+  core cycles after the write, against the T_AD bound of doc/registers.rst, 711 and 785 core
+  cycles), CTRL.SOFT_RST still reads 1 30,000 core cycles after its write, and the other
+  channel completes none of its four frames.
+- ``fv_venc_enc_ref_i_multicam`` and ``fv_venc_enc_ref_i_sensor`` fail: the slices of a non-IDR
+  I frame carry NAL header 0x01 (nal_ref_idc 0, no dec_ref_pic_marking) instead of 0x41, while
+  frame_num advances after it and the next P frame predicts from it (doc/formats.rst, CTRL word).
+- ``fv_venc_enc_stab_abort_multicam`` and ``fv_venc_enc_stab_bus_error_multicam`` fail: when an
+  abort (CH_ABORT, or a bus error of another client of the frame) takes effect between a slice's
+  last ring write response and its slice-table record write, the record write is dropped but
+  the slice is published (SLICES, BYTE_COUNT, CH_BS_WR_PTR) with its record still the marker:
+  3 of 24 and 7 of 48 sweep frames hit that window, and each of them did so.
 
 Timing at the slow corner against the clocks of the requirements, data paths only (the recovery
 and removal checks of the unbuffered reset nets wait for the layout flow, syn/sta.tcl):

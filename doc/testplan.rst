@@ -442,6 +442,14 @@ its output must equal the reconstruction read back from memory.
      - ``fv_venc_enc_ipp_multicam``, ``fv_venc_enc_ipp_sensor``
      - cmd
      - registered
+   * - A non-IDR I frame as the reference of the next P frame: I (IDR, POC 2), P (POC 4), I
+       (non-IDR, POC 6), P (POC 8), one-row slices
+     - bit-exact with the model and ffmpeg's decode; from the ring bytes: NAL header 0x65, then
+       0x41 for the other three frames, frame_num 0 to 3, pic_order_cnt_lsb the POC,
+       adaptive_ref_pic_marking_mode_flag 0
+     - ``fv_venc_enc_ref_i_multicam``, ``fv_venc_enc_ref_i_sensor``
+     - cmd
+     - registered
    * - NV12 and I420 input with stride
      - both formats; stride larger than width
      - ``fv_venc_enc_src_nv12_multicam``, ``fv_venc_enc_src_i420_multicam``
@@ -607,6 +615,26 @@ expected values come from sw/regs/fv_venc_regs.csv.
        write beats with WSTRB low, registers after it, restart (aborts of preempted and idle
        channels: not yet)
      - ``fv_venc_enc_abort_multicam``, ``fv_venc_enc_soft_rst_multicam``
+     - cmd
+     - registered
+   * - A slice larger than its bitstream ring (512 bytes, one-row slices of 48x32 noise at QP 0)
+       ended by CH_ABORT while another channel waits behind it, WR_PTR = RD_PTR not 0
+     - BUSY and RING_STALL before the abort; ABORT_DONE within the T_AD bound of the abort
+       sequence; frame ABORTED with nothing published, CH_BS_WR_PTR unchanged; the other
+       channel's four frames, then an IDR frame of the channel at the old WR_PTR, bit-exact and
+       decoded by ffmpeg; no ABORT_DONE: CTRL.SOFT_RST must complete
+     - ``fv_venc_enc_big_slice_multicam``, ``fv_venc_enc_big_slice_sensor``
+     - cmd
+     - registered
+   * - CH_ABORT, or a bus error of the frame's RECW, COLW or STGW writes, swept over 0 to 60 core
+       cycles across a slice's last ring write responses and its slice-table record write (24
+       and 48 IDR frames, STAB_N = 8, tables pre-filled with a marker)
+     - every slice covered by CH_BS_WR_PTR has its record when WR_PTR is read; records
+       0 .. SLICES - 1 as doc/formats.rst gives them, the others still the marker; BYTE_COUNT and
+       RING_END of the published slices; no slice published whose last ring response came after
+       sch_abort rose; frames that hit the window (sch_abort after the last ring response,
+       record never on AXI) counted, none a failure
+     - ``fv_venc_enc_stab_abort_multicam``, ``fv_venc_enc_stab_bus_error_multicam``
      - cmd
      - registered
    * - Driver against a register model; header offsets against the description

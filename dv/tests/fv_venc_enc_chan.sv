@@ -11,7 +11,8 @@
 // add_frame: BUS_ERROR, ABORTED, or NEED_IDR without a model encode); FRAME_ERR and ABORT_DONE
 // are then accepted. With lockstep set the doorbell hands the frames to hardware one at a time,
 // each after the previous one has completed, so that a test can change the memory model's error
-// windows between frames (hooks before_submit, frame_done and published, empty here).
+// windows between frames (hooks before_submit, frame_done and published, empty here). With
+// hold_doorbell set the test rings the doorbell itself (ring_held_doorbell).
 class fv_venc_enc_chan #(
   int DATA_W     = 128,
   int ADDR_W     = 40,
@@ -95,6 +96,7 @@ class fv_venc_enc_chan #(
   bit vary_idr_id;  // IDR_PIC_ID differs between IDR frames (consecutive IDRs in the stream)
   int n_sub;  // frames handed to hardware by the doorbell
   int n_first;  // without lockstep: frames of the first doorbell (0: all)
+  bit hold_doorbell;  // submit() places the descriptors and leaves the doorbell to the test
   bit abort_wait;  // CH_ABORT written, ABORT_DONE not yet serviced
   bit enable_next;  // CH_CTRL.EN to be set again before the next doorbell (after an abort)
   int n_abort_done;
@@ -180,6 +182,7 @@ class fv_venc_enc_chan #(
     vary_idr_id   = 1'b0;
     n_sub         = 0;
     n_first       = 0;
+    hold_doorbell = 1'b0;
     abort_wait    = 1'b0;
     enable_next   = 1'b0;
     n_abort_done  = 0;
@@ -587,6 +590,7 @@ class fv_venc_enc_chan #(
       end
       desc_idx.push_back(k);
     end
+    if (hold_doorbell) return;
     doorbell_cycle = env.vif.core_cycle;
     if (lockstep) begin
       next_submit();
@@ -600,6 +604,14 @@ class fv_venc_enc_chan #(
     end
     n_sub = descs.size();
     env.wr_ok(ca("CH_DESC_HEAD"), unsigned'(prod.desc_head[ch]), "doorbell");
+  endtask
+
+  // The doorbell that submit() left to the test (hold_doorbell): every frame of the channel.
+  task automatic ring_held_doorbell();
+    hold_doorbell  = 1'b0;
+    doorbell_cycle = env.vif.core_cycle;
+    n_sub          = descs.size();
+    env.wr_ok(ca("CH_DESC_HEAD"), unsigned'(prod.desc_head[ch]), "doorbell held by the test");
   endtask
 
   // Lock-step: the next frame to hardware once every frame handed over has completed and no

@@ -90,6 +90,9 @@ dv/tests/fv_venc_enc_perf_test.sv
 dv/tests/fv_venc_enc_ring_full_test.sv
 dv/tests/fv_venc_enc_bus_error_test.sv
 dv/tests/fv_venc_enc_abort_test.sv
+dv/tests/fv_venc_enc_big_slice_test.sv
+dv/tests/fv_venc_enc_stab_race_test.sv
+dv/tests/fv_venc_enc_ref_i_test.sv
 dv/tests/fv_venc_enc_rc_test.sv
 dv/tests/fv_venc_enc_regul_test.sv
 dv/tests/fv_venc_enc_soft_rst_test.sv

@@ -102,6 +102,11 @@ class fv_venc_enc_test #(
     if (chans[k].ch == ch) chans[k].grp_event(frmf, ft, gy0, rows, rit, rrow, bt0, bt1);
   endfunction
 
+  // Change of sch_abort seen by the harness (bit t: the frame of tag t is aborted), at core cycle
+  // cycle; for tests that time an abort's effect.
+  virtual function void abort_event(int bits, longint cycle);
+  endfunction
+
   // Called when the watchdog expires, before the test fails: a test's partial figures.
   virtual function void report_expired();
   endfunction

@@ -11,13 +11,16 @@
 // FV_TB_ENC (file lists dv/tests/fv_venc_enc_<config>.f, which add the reference model and the
 // environment package) it also runs the encoding tests: +fv_test=<ipp|src_nv12|src_i420|crop|
 // slice_row|slice_group|slice_frame|pan|axi_random|ring_wrap_ep|ring_full|dbf_idc|qp|ipb|
-// ipb_mix|i16|perf|bus_error|abort|rc|regul|axi_limits|soft_rst>.
+// ipb_mix|i16|perf|bus_error|abort|big_slice|stab_abort|stab_bus_error|ref_i|rc|regul|axi_limits|
+// soft_rst>.
 // For perf, three probes report to the test (fv_venc_enc_perf_test): each MB's coarse-search
 // entry (the src_ime_mb handshake inside fv_venc_pipe), nal's slice-done records (nal_sch_sdn,
 // ABT = 0) and the APB-domain event records that set CH_INT_STATUS.SLICE_DONE (at the next PCLK
 // edge, where irq follows them); a fourth hands sch's group-start events (sch_rfc_grp) to every
 // encoding test (belt tops checked by the B-frame tests). They observe the design and drive
-// nothing.
+// nothing. A fifth hands every change of sch_abort (doc/interfaces.rst, abort, status and frame
+// done) to the encoding test in progress, with the core cycle (fv_venc_enc_stab_race_test times
+// the abort's effect with it).
 `timescale 1ns / 1ps
 
 `ifdef FV_CFG_SENSOR
@@ -210,6 +213,8 @@ module tb_fv_venc_top;
   fv_venc_enc_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) enc_cur;
   wire probe_grp_take;
   wire [FV_GRP_W-1:0] probe_grp_data;
+  wire [FV_TAG_N-1:0] probe_abort;
+  bit [FV_TAG_N-1:0] probe_abort_seen;
 
   assign probe_ime_take = u_dut.u_venc.u_pipe.src_ime_mb_valid &&
       u_dut.u_venc.u_pipe.src_ime_mb_ready;
@@ -221,6 +226,13 @@ module tb_fv_venc_top;
   assign probe_ev_data = u_dut.u_venc.u_sch_regs.ev_dst_data;
   assign probe_grp_take = u_dut.u_venc.sch_rfc_grp_valid && u_dut.u_venc.sch_rfc_grp_ready;
   assign probe_grp_data = u_dut.u_venc.sch_rfc_grp_data;
+  assign probe_abort = u_dut.u_venc.sch_abort;
+
+  always @(posedge vif.core_clk) begin
+    if (enc_cur != null && probe_abort != probe_abort_seen)
+      enc_cur.abort_event(int'(probe_abort), vif.core_cycle);
+    probe_abort_seen <= probe_abort;
+  end
 
   always @(posedge vif.core_clk) begin
     if (enc_cur != null && probe_grp_take)
@@ -269,6 +281,9 @@ module tb_fv_venc_top;
     fv_venc_enc_i16_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)       i16_test;
     fv_venc_enc_bus_error_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) bus_error_test;
     fv_venc_enc_abort_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)     abort_test;
+    fv_venc_enc_big_slice_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) big_test;
+    fv_venc_enc_stab_race_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) stab_test;
+    fv_venc_enc_ref_i_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)     ref_i_test;
     fv_venc_enc_rc_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)        rc_test;
     fv_venc_enc_regul_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)     regul_test;
     fv_venc_enc_soft_rst_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)  soft_rst_test;
@@ -341,6 +356,18 @@ module tb_fv_venc_top;
       "abort": begin
         abort_test = new(vif, axi, apb, cfg, name);
         enc_test   = abort_test;
+      end
+      "big_slice": begin
+        big_test = new(vif, axi, apb, cfg, name);
+        enc_test = big_test;
+      end
+      "stab_abort", "stab_bus_error": begin
+        stab_test = new(vif, axi, apb, cfg, name, which == "stab_bus_error");
+        enc_test  = stab_test;
+      end
+      "ref_i": begin
+        ref_i_test = new(vif, axi, apb, cfg, name);
+        enc_test   = ref_i_test;
       end
       "rc": begin
         rc_test  = new(vif, axi, apb, cfg, name);
