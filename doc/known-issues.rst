@@ -111,7 +111,17 @@ are not per-frame figures there.
   margin over the sum of the path's stages, not a count of every register on the path. The
   packer bench checks only the packer's part (``fv_nal_<config>_ring_abort``: the dropped
   report came 68 cycles after the abort multi-camera, bound 540, and 130 sensor-node, bound
-  692, on one seed each); no test of dv/tests.list checks the whole bound at the top level yet.
+  692, on one seed each). At the top level ``fv_venc_enc_big_slice_multicam`` and ``_sensor``
+  check the whole bound for one case (a 48x32 noise frame's first slice of 1,190 bytes in a
+  512-byte ring, M taken as the specification's 100 core cycles for the memory model's latency
+  of at most 24 AXI cycles): ABORT_DONE read 155 and 210 core cycles after the CH_ABORT write,
+  bounds 711 and 785, one seed each. No top-level test ends such a wait by CTRL.SOFT_RST: those
+  tests write it only when the abort does not complete.
+- ec: ``fv_venc_enc_stab_abort_multicam`` and ``fv_venc_enc_stab_bus_error_multicam`` count a
+  frame as hitting the window between a slice's last ring response and its slice-table record
+  write when sch_abort rises 7 core cycles or more after that response on AXI (the response's
+  crossing and the ring writer's report, which the specification does not give in cycles) and
+  the record never reaches AXI; on one seed each, 7 of 24 and 11 of 48 frames hit it.
 - rc: the rate state now resets at IDR frames only (the table entry's IDR bit), but no unit
   test codes a non-IDR I frame (the fv_rc bench's I frames are all IDR frames).
 - ec: fv_nal_join starts a row's staging reads only after the previous row's last chunk, so each
@@ -329,20 +339,6 @@ one-row slices, multi-camera):
   bounded below 32 by their return buffers and order queues (doc/mem.rst, sizes; the run's
   reads averaged under two beats), in which case the stimulus, not the port, must change (more
   channels or clients reading at once). AxQOS matched CH_QOS on every burst of that run.
-- ``fv_venc_enc_big_slice_multicam`` and ``fv_venc_enc_big_slice_sensor`` fail: a slice larger
-  than its bitstream ring, admitted to an empty ring, waits for ring space inside the packer
-  with CH_STATUS.RING_STALL 0; CH_ABORT of its channel never completes (no ABORT_DONE 20,000
-  core cycles after the write, against the T_AD bound of doc/registers.rst, 711 and 785 core
-  cycles), CTRL.SOFT_RST still reads 1 30,000 core cycles after its write, and the other
-  channel completes none of its four frames.
-- ``fv_venc_enc_ref_i_multicam`` and ``fv_venc_enc_ref_i_sensor`` fail: the slices of a non-IDR
-  I frame carry NAL header 0x01 (nal_ref_idc 0, no dec_ref_pic_marking) instead of 0x41, while
-  frame_num advances after it and the next P frame predicts from it (doc/formats.rst, CTRL word).
-- ``fv_venc_enc_stab_abort_multicam`` and ``fv_venc_enc_stab_bus_error_multicam`` fail: when an
-  abort (CH_ABORT, or a bus error of another client of the frame) takes effect between a slice's
-  last ring write response and its slice-table record write, the record write is dropped but
-  the slice is published (SLICES, BYTE_COUNT, CH_BS_WR_PTR) with its record still the marker:
-  3 of 24 and 7 of 48 sweep frames hit that window, and each of them did so.
 
 Timing at the slow corner against the clocks of the requirements, data paths only (the recovery
 and removal checks of the unbuffered reset nets wait for the layout flow, syn/sta.tcl):

@@ -5,7 +5,8 @@
 // one-row slices: a 16x16 IDR frame at QP 40 (QP_OVR) first, consumed, so that WR_PTR = RD_PTR is
 // not 0; then an IDR frame of 48x32 random noise at QP 0, every one-row slice of which is larger
 // than the ring (from the model's stream, checked by the plan). Channel 1 (best-effort, 64 KB
-// ring) gets four 32x32 frames (I P P P of ffmpeg's testsrc2) right after that frame's doorbell.
+// ring) gets four 32x32 frames (I P P P of ffmpeg's smptebars with temporal noise, so that its P
+// frames code more than skipped MBs) right after that frame's doorbell.
 // 8,000 core cycles after channel 1's doorbell (every MB of the large frame has left the MB
 // pipeline by then) the interrupt service is held and, with channel 0's CH_STATUS showing BUSY
 // and RING_STALL, CH_ABORT.ABORT of channel 0 is written; then CH_INT_STATUS.ABORT_DONE is
@@ -18,12 +19,13 @@
 //  - CH_BS_WR_PTR unchanged by the abort, the noise frame ABORTED with BYTE_COUNT 0 and SLICES 0
 //    and RING_END at the old WR_PTR (scoreboard and check_end), no FRAME_ERR;
 //  - channel 1's four frames bit-exact with the model and ffmpeg's decode;
-//  - then a 48x32 IDR frame on channel 0 (testsrc2 at QP 40, every slice inside the ring) coded
-//    bit-exact, its first byte at the old WR_PTR.
-// When no ABORT_DONE comes within AbortPollCycles core cycles the test fails and, as software would,
-// writes CTRL.SOFT_RST and polls it for SoftRstBoundCycles core cycles (doc/registers.rst, soft
-// reset: the bit reads 1 until the reset is complete), reports whether the reset completed, and
-// ends; the test's cycle watchdog covers every other wait.
+//  - then a 16x16 IDR frame on channel 0 (the next testsrc2 frame at QP 40, inside the ring; the
+//    channel's decoded stream keeps one picture size) coded bit-exact, its first byte at the old
+//    WR_PTR.
+// When no ABORT_DONE comes within AbortPollCycles core cycles the test fails and, as software
+// would, writes CTRL.SOFT_RST and polls it for SoftRstBoundCycles core cycles (doc/registers.rst,
+// soft reset: the bit reads 1 until the reset is complete), reports whether the reset completed,
+// and ends; the test's cycle watchdog covers every other wait.
 class fv_venc_enc_big_slice_test #(
   int DATA_W     = 128,
   int ADDR_W     = 40,
@@ -146,7 +148,7 @@ class fv_venc_enc_big_slice_test #(
     oc.hold_doorbell = 1'b1;
     fc.model_setup();
     oc.model_setup();
-    if (add(fc, lavfi_frame("testsrc2", 16, 16, 1, 0), 16, 16, 0, I, 40, Ok) != 0) return -1;
+    if (add(fc, lavfi_frame("testsrc2", 16, 16, 2, 0), 16, 16, 0, I, 40, Ok) != 0) return -1;
     model_slices(fc.ch, slice_max[0], slice_min[0]);
     if (add(fc, noise_frame(48, 32), 48, 32, 1, I, 0, Ab) != 0) return -1;
     model_slices(fc.ch, slice_max[1], slice_min[1]);
@@ -157,11 +159,20 @@ class fv_venc_enc_big_slice_test #(
     bound = AdFixedCycles + (big_len + BeatBytes - 1) / BeatBytes + 4 * big_pcm + 16 * big_rows +
       8 * run_rows + 2 * MemRoundTripCycles;
     t_ad = longint'(bound);
-    if (add(fc, lavfi_frame("testsrc2", 48, 32, 1, 0), 48, 32, 2, I, 40, Ok) != 0) return -1;
+    if (add(fc, lavfi_frame("testsrc2", 16, 16, 2, 1), 16, 16, 2, I, 40, Ok) != 0) return -1;
     model_slices(fc.ch, slice_max[2], slice_min[2]);
     for (int i = 0; i < OtherFrames; i++)
     if (add(
-        oc, lavfi_frame("testsrc2", 32, 32, OtherFrames, i), 32, 32, i, i == 0 ? I : P, -1, Ok
+        oc,
+        lavfi_frame(
+          "smptebars", 32, 32, OtherFrames, i, "noise=alls=20:allf=t"
+        ),
+        32,
+        32,
+        i,
+        i == 0 ? I : P,
+        -1,
+        Ok
       ) != 0)
       return -1;
     return 0;
@@ -181,6 +192,7 @@ class fv_venc_enc_big_slice_test #(
                ));
     if (slice_max[0] >= RingBytes || slice_max[2] >= RingBytes)
       env.fail("plan: a slice of frame 0 or 2 does not fit the ring");
+    if (oc.n_p_inter == 0) env.fail("plan: channel 1's P frames hold no inter MB");
     $display(
       "%s: ABORT_DONE bound T_AD = %0d core cycles (L %0d, B %0d, P %0d, R %0d, Q %0d, M %0d)",
       name, t_ad, big_len, BeatBytes, big_pcm, big_rows, run_rows, MemRoundTripCycles);
@@ -262,10 +274,10 @@ class fv_venc_enc_big_slice_test #(
       env.rd_ok(fc.ca("CH_ABORT"), v);
       env.rd_ok(fc.ca("CH_STATUS"), st);
       env.fail($sformatf(
-               "no ABORT_DONE %0d core cycles after the CH_ABORT write (CH_ABORT 0x%08h, %s 0x%08h)",
+               "no ABORT_DONE %0d core cycles after the CH_ABORT write (CH_ABORT 0x%08h, %s%08h)",
                AbortPollCycles,
                v,
-               "channel 0 CH_STATUS",
+               "channel 0 CH_STATUS 0x",
                st
                ));
       soft_reset();

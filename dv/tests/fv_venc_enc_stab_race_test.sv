@@ -403,10 +403,10 @@ class fv_venc_enc_stab_race_test #(
         ));
     n_slices_published += n;
     $display(
-      "%s: frame %0d: delay %0d after %0d, slice 0 last ring response %0d, %s %0d..%0d, %s %0d, %s %0d%s",
-      name, f, d, t_trig[f], t_ring_b[f][0], "fault", t_fault_start[f], t_fault_end[f], "sch_abort",
-      t_abort[f], "record 0 AW", t_rec0, $sformatf(", %0d slices published, STAT0 0x%08h%s", n,
-                                                   st0, hit[f] ? ", in the window" : ""));
+      "%s: frame %0d: delay %0d after %0d, slice 0 last ring response %0d, %s %0d..%0d, %s%s",
+      name, f, d, t_trig[f], t_ring_b[f][0], "fault", t_fault_start[f], t_fault_end[f],
+      $sformatf("sch_abort %0d, record 0 AW %0d", t_abort[f], t_rec0),
+      $sformatf(", %0d slices published, STAT0 0x%08h%s", n, st0, hit[f] ? ", in the window" : ""));
   endtask
 
   // Records of frame f at its end against SLICES, BYTE_COUNT and RING_END of its status area.
