@@ -644,7 +644,7 @@ expected values come from sw/regs/fv_venc_regs.csv.
        0 .. SLICES - 1 as doc/formats.rst gives them, the others still the marker; BYTE_COUNT and
        RING_END of the published slices; no slice published whose last ring response came after
        sch_abort rose; frames that hit the window (sch_abort after the last ring response,
-       record never on AXI) counted, none a failure
+       record never on AXI) counted, and a sweep without one fails
      - ``fv_venc_enc_stab_abort_multicam``, ``fv_venc_enc_stab_bus_error_multicam``
      - cmd
      - registered
