@@ -107,6 +107,11 @@ class fv_venc_enc_test #(
   virtual function void recw_event(bit req, bit rsp);
   endfunction
 
+  // Change of sch_abort seen by the harness (bit t: the frame of tag t is aborted), at core cycle
+  // cycle; for tests that time an abort's effect.
+  virtual function void abort_event(int bits, longint cycle);
+  endfunction
+
   // Called when the watchdog expires, before the test fails: a test's partial figures.
   virtual function void report_expired();
   endfunction

@@ -11,15 +11,17 @@
 // FV_TB_ENC (file lists dv/tests/fv_venc_enc_<config>.f, which add the reference model and the
 // environment package) it also runs the encoding tests: +fv_test=<ipp|src_nv12|src_i420|crop|
 // slice_row|slice_group|slice_frame|pan|axi_random|ring_wrap_ep|ring_full|dbf_idc|qp|ipb|
-// ipb_mix|dbf_pic|i16|perf|lat100|bus_error|abort|abort_recw|rc|regul|regwin|axi_limits|
-// soft_rst>.
+// ipb_mix|dbf_pic|i16|perf|lat100|bus_error|abort|abort_recw|big_slice|stab_abort|
+// stab_bus_error|ref_i|rc|regul|regwin|axi_limits|soft_rst>.
 // For perf, three probes report to the test (fv_venc_enc_perf_test): each MB's coarse-search
 // entry (the src_ime_mb handshake inside fv_venc_pipe), nal's slice-done records (nal_sch_sdn,
 // ABT = 0) and the APB-domain event records that set CH_INT_STATUS.SLICE_DONE (at the next PCLK
 // edge, where irq follows them); a fourth hands sch's group-start events (sch_rfc_grp) to every
 // encoding test (belt tops checked by the B-frame tests), a fifth the request handshakes and write
-// responses of dbf's RECW client port (counted by fv_venc_enc_abort_recw_test). They observe the
-// design and drive nothing.
+// responses of dbf's RECW client port (counted by fv_venc_enc_abort_recw_test), a sixth every
+// change of sch_abort (doc/interfaces.rst, abort, status and frame done) with the core cycle
+// (fv_venc_enc_stab_race_test times the abort's effect with it). They observe the design and
+// drive nothing.
 `timescale 1ns / 1ps
 
 `ifdef FV_CFG_SENSOR
@@ -221,6 +223,8 @@ module tb_fv_venc_top;
   fv_venc_enc_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) enc_cur;
   wire probe_grp_take;
   wire [FV_GRP_W-1:0] probe_grp_data;
+  wire [FV_TAG_N-1:0] probe_abort;
+  bit [FV_TAG_N-1:0] probe_abort_seen;
 
   assign probe_ime_take = u_dut.u_venc.u_pipe.src_ime_mb_valid &&
       u_dut.u_venc.u_pipe.src_ime_mb_ready;
@@ -241,6 +245,14 @@ module tb_fv_venc_top;
   always @(posedge vif.core_clk) begin
     if (enc_cur != null && (probe_recw_req || probe_recw_rsp))
       enc_cur.recw_event(probe_recw_req, probe_recw_rsp);
+  end
+
+  assign probe_abort = u_dut.u_venc.sch_abort;
+
+  always @(posedge vif.core_clk) begin
+    if (enc_cur != null && probe_abort != probe_abort_seen)
+      enc_cur.abort_event(int'(probe_abort), vif.core_cycle);
+    probe_abort_seen <= probe_abort;
   end
 
   always @(posedge vif.core_clk) begin
@@ -292,6 +304,9 @@ module tb_fv_venc_top;
     fv_venc_enc_i16_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)       i16_test;
     fv_venc_enc_bus_error_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) bus_error_test;
     fv_venc_enc_abort_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)     abort_test;
+    fv_venc_enc_big_slice_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) big_test;
+    fv_venc_enc_stab_race_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) stab_test;
+    fv_venc_enc_ref_i_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)     ref_i_test;
     fv_venc_enc_rc_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)        rc_test;
     fv_venc_enc_regul_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)     regul_test;
     fv_venc_enc_regwin_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)    regwin_test;
@@ -378,6 +393,18 @@ module tb_fv_venc_top;
         fv_venc_enc_abort_recw_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) recw_test;
         recw_test = new(vif, axi, apb, cfg, name);
         enc_test  = recw_test;
+      end
+      "big_slice": begin
+        big_test = new(vif, axi, apb, cfg, name);
+        enc_test = big_test;
+      end
+      "stab_abort", "stab_bus_error": begin
+        stab_test = new(vif, axi, apb, cfg, name, which == "stab_bus_error");
+        enc_test  = stab_test;
+      end
+      "ref_i": begin
+        ref_i_test = new(vif, axi, apb, cfg, name);
+        enc_test   = ref_i_test;
       end
       "rc": begin
         rc_test  = new(vif, axi, apb, cfg, name);
