@@ -281,7 +281,11 @@ frame (FV_SLH_FRAME). A best-effort channel uses one row or one group: a best-ef
 whose effective slice height is the whole frame fails the descriptor checks (FV_ST_BAD_DESC,
 doc/formats.rst). Every group boundary of a
 best-effort frame is therefore a slice boundary and a preemption point; real-time frames are
-never preempted. A switch to another channel happens only at a group boundary.
+never preempted. A switch to another channel happens only at a group boundary. At multi-camera
+the four one-row slices of a group are coded together and end with the group: a real-time
+frame's first MB is dispatched within 1,500 cycles of the end of the best-effort group in
+progress at its doorbell, or of the doorbell when none is in progress (the real-time start
+target; doc/sched.rst, real-time start latency).
 
 Neighbors in another slice are unavailable (FV_MBH_AVL), so nothing but deblocking (with
 disable_deblocking_filter_idc 0) crosses a slice boundary: that is why a preempted frame saves

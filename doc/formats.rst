@@ -154,7 +154,8 @@ TYPE = 3; IDR = 1 with TYPE other than I; DBF_IDC = 3; ALPHA or BETA outside -6 
 1 with QP > 51; the effective slice height is "whole frame" on a best-effort channel; CROP_W or
 CROP_H zero or odd; CROP_X or CROP_Y odd; 16 W_mb > ``CFG_MAX_WIDTH`` or 16 H_mb >
 ``CFG_MAX_HEIGHT``; Y_STRIDE or C_STRIDE not a multiple of 16; Y_STRIDE < CROP_X + CROP_W; on a
-non-IDR frame, W_mb or H_mb different from those of the channel's last IDR frame. A non-IDR
+non-IDR frame while CH_STATUS.NEED_IDR is 0, W_mb or H_mb different from those of the channel's
+last IDR frame. A non-IDR
 frame while the channel needs an IDR frame (``CH_STATUS.NEED_IDR``) completes with FSTAT
 NEED_IDR and nothing coded.
 

@@ -215,7 +215,8 @@ Abort sequence
    ``CH_CTRL.EN`` and ring the doorbell.
 
 Writing ``CH_ABORT`` while nothing of the channel is in flight clears ``CH_CTRL.EN`` and raises
-``ABORT_DONE`` after the crossing. Other channels run on untouched throughout.
+``ABORT_DONE`` after the crossing. NEED_IDR is unchanged; setting CH_CTRL.EN sets it. Other
+channels run on untouched throughout.
 
 Bitstream ring consumption
 ==========================

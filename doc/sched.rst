@@ -279,10 +279,19 @@ best-effort one. NUM_CH is checked at elaboration (1 to 8).
 Frame start and descriptor checks (fv_sch_start)
 ------------------------------------------------
 
-When the MB sequencer has no run and a tag is free, the engine takes the arbiter's choice (the
-earliest-deadline real-time candidate, else the best-effort one) if that channel is still a
-candidate. It reads the first 96 bytes of the slot (six beats at 128 bits) into registers, then
-checks in two registered stages:
+The next run is chosen when the MB sequencer has no run, a tag is free and the run's first MB
+would be dispatched at once: every MB command issued so far has been taken by src (the header
+register and the src FIFO are empty), the rfc and nbr FIFOs have room and src takes a command
+(``seq_disp_ok``, registered). The engine then takes the arbiter's choice, the earliest-deadline
+real-time candidate, else the best-effort one, if that channel is still a candidate. A
+best-effort choice is not taken while a real-time frame waits that the arbiter does not offer
+yet (``st_wait_rt`` below: its descriptor fetch is open, or its candidate is still in the
+comparator tree), and a best-effort start is given up at the commit (the cycle before the table
+write) when a real-time frame has started to wait; the round-robin grant is taken only when a
+best-effort choice commits (table write or immediate completion). So a best-effort run is
+committed shortly before its first MB is dispatched, and a real-time frame whose doorbell comes
+before that commit starts before it (Real-time start latency, below). It reads the first 96
+bytes of the slot (six beats at 128 bits) into registers, then checks in two registered stages:
 
 1. W_mb and H_mb (CROP_W and CROP_H rounded up to 16), CROP_X + CROP_W, DEADLINE - TICK, the
    effective slice height (CTRL.SLICE_H, or CH_STREAM.SLICE_H for code 3), the descriptor's
@@ -292,7 +301,7 @@ checks in two registered stages:
    ALPHA or BETA outside -6 .. +6, QP_OVR with QP above 51, whole-frame slices on a
    best-effort channel, CROP_W or CROP_H zero or odd, CROP_X or CROP_Y odd, 16 W_mb above
    CFG_MAX_WIDTH or 16 H_mb above CFG_MAX_HEIGHT, Y_STRIDE or C_STRIDE not a multiple of 16,
-   Y_STRIDE below CROP_X + CROP_W, and on a non-IDR frame while the channel has a sequence,
+   Y_STRIDE below CROP_X + CROP_W, and on a non-IDR frame while CH_STATUS.NEED_IDR is 0,
    W_mb or H_mb different from the last IDR frame's; else ``NEED_IDR`` for a non-IDR frame while
    CH_STATUS.NEED_IDR is 1; else ``SKIPPED_LATE`` for a B frame of a real-time channel with
    CH_DL_POLICY.LATE_SKIP = 1 whose deadline has passed (DEADLINE - TICK negative); else OK.
@@ -313,14 +322,20 @@ SPS and PPS), the slice height, rate-control mode and FME_ON of the frame for it
 A resumption (a preempted frame) reads the same slot and writes a new entry with RUNR = 1,
 RUNY0 = the next group row, and the frame's saved values; it is not checked again.
 
-Pre-checks. While the sequencer is busy or no tag is free, the engine checks the fetched
+Pre-checks. While no run can start (the conditions above), the engine checks the fetched
 descriptors of the other candidates (lowest channel first, no tag, no table write): a failing
 descriptor completes at once as above; a passing one is marked and is not pre-checked again
 while it stays in its slot. A marked descriptor starts when the arbiter chooses it, and is
 checked again then (the late-skip test depends on the time). So a bad descriptor never waits
-for another channel's frame. Only a descriptor that has passed a pre-check (or a preempted
-frame) counts as waiting for the sequencer's run-end decision (below), so a failing descriptor
-never preempts a best-effort run.
+for another channel's frame.
+
+Waiting frames (``st_wait_rt``, ``st_wait_be``, registered), for the choice above and the
+sequencer's run-end decision (below). A real-time channel waits from its doorbell: its
+descriptor fetch is open (``dma_fetch_open``: the tail descriptor is needed or its read is in
+flight) or its fetched descriptor makes it a new-frame candidate, pre-checked or not. A
+best-effort frame waits only with a descriptor that has passed a pre-check, or as a preempted
+frame, so a failing best-effort descriptor never preempts a best-effort run; a failing
+real-time descriptor may end a best-effort run at a group boundary, which then resumes.
 
 CH_CTRL.EN rising sets NEED_IDR and frame_num 0. A frame ending with any error code, and any
 immediate completion other than SKIPPED_LATE, sets NEED_IDR.
@@ -372,9 +387,10 @@ Slices: one row (every row starts a slice), one group (row 0 of every group) or 
 0 of the frame). SLC_LAST marks the last MB of the slice in coding order.
 
 Run end. A run ends after the frame's last MB. A best-effort run also ends after the last MB
-of a group when a real-time frame waits (its descriptor has passed a pre-check), or when its
+of a group when a real-time frame waits (``st_wait_rt``, from its doorbell), or when its
 groups in this run reach the quantum and another best-effort frame waits (a pre-checked
-descriptor or a preempted frame): the frame is then *preempted*
+descriptor or a preempted frame). The decision is taken when the group's last MB is issued
+into the header register: the frame is then *preempted*
 (CH_STATUS.PREEMPTED), its next group row and position are kept per channel, and it becomes a
 candidate for resumption. Real-time runs are never preempted. An aborted run (``sch_abort`` of
 its tag) ends at the last MB of its current group (the group whose slots are assigned; an
@@ -484,8 +500,35 @@ every tile write's response and nbr every colocated write's response. So a P or 
 references are earlier frames of its channel, starts only after every write of its reference
 frames has its response, and a B frame reads colocated data only after those writes are
 acknowledged (doc/architecture.rst, ordering rules). Frames of different channels overlap in the
-pipeline: the sequencer starts the next run as soon as it has issued the last MB of the previous
-one.
+pipeline: the next run is chosen once src has taken the previous run's last MB and can take the
+next one, while the MBs of the previous run are still in the pipeline.
+
+Real-time start latency
+-----------------------
+
+T_START of a frame is the dispatch of its first MB: the cycle src takes its MB command. A
+best-effort group is in progress from the dispatch of its first MB to the dispatch of its last
+MB; its end is the dispatch of its last MB. At multi-camera the four one-row slices of a group
+are coded together and end with the group. Rule: a real-time frame whose doorbell reaches the
+command processor (its CH_DESC_HEAD copy changes) while a best-effort group is in progress, or
+while none is and no best-effort run has been committed, is chosen at the next run choice. That
+choice comes once src has taken the last MB of the group in progress (the best-effort run ends
+there, because the real-time frame waits when the group's last MB is issued), or at once when no
+group is in progress. Its first MB is then dispatched after the start engine's latency, the
+group-start event, the row QP answer and src taking the command, a few tens of cycles, or after
+its descriptor fetch when that is still open (one read on client desc: 100 AXI cycles of read
+latency and the crossings). That is well within 1,500 cycles of the end of the best-effort group
+in progress at the doorbell, or of the doorbell when none is in progress.
+
+Exceptions, both listed in doc/known-issues.rst: a doorbell that reaches the command processor
+after a best-effort run's commit (about 20 cycles plus the row QP answer before that run's first
+MB is dispatched) waits for that run's first group; and a best-effort run that continues past a
+group boundary (its quantum not used, or no other best-effort frame waiting) decides so when the
+group's last MB is issued, up to five MB commands (the src FIFO) before that MB is dispatched,
+so a doorbell in that interval waits for the next group as well. The top-level test
+``fv_venc_enc_rt_start_multicam`` checks the bound with four best-effort channels of one-group
+frames (quantum 1) and 100-cycle reads; ``make perf`` measures it
+(``fv_venc_enc_rt_start_perf_multicam``).
 
 Context state
 -------------
@@ -541,6 +584,8 @@ Latencies (core cycles)
 * doorbell (HEAD copy changed) to the descriptor read request: 1 (the AR register);
 * last descriptor beat to slot full: 1; slot full to the start engine's choice: up to 5 (the
   arbiter's candidate registers and comparator tree);
+* src taking the last MB of a run, with room in src and the other FIFOs, to the next run's
+  choice: 2 (``seq_disp_ok`` register, then the choice);
 * choice to table write: 1 + beats read (6 at 128 bits, 12 at 64 bits) + 4; the entry's valid
   bit rises two cycles after the write, in the cycle of the run start;
 * run start to the first group-start event: about 5 (slot wait, belt top steps); to the first
@@ -557,8 +602,9 @@ Verification
 
 The bound checker ``dv/assert/sched/fv_sch_chk.sv`` (bound to fv_sch_cmd by fv_sch_bind.sv)
 asserts the stream rules of every stream the command processor drives, the frame-parameter
-table rules, the MB command order and flags on each stream, the group-start event before its
-segment's MBs, at most one row QP request open, the staging slot count, the descriptor client's
+table rules, the MB command order and flags on each stream, each segment's group-start event
+taken by rfc before the segment's first MB is pushed (events may run ahead), at most one row QP
+request open, the staging slot count, the descriptor client's
 burst shapes and the interrupt records; a run starts only on an idle sequencer, a pre-check
 never starts one, and a completion record is made only for a channel whose slot is full;
 CH_STATUS.BUSY falls only in a cycle where CH_DESC_TAIL changes (a_busy_tail), and CH_CTRL.EN

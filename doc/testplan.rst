@@ -656,11 +656,21 @@ target.
      - cmd
      - registered
    * - Real-time frame start within the current one-row slice plus 1,500 cycles of its doorbell,
-       four best-effort channels loaded, 100-cycle read latency
-     - doorbell to first MB dispatch; first MB's coarse-search entry reported
-     - ``perf_frame_start_latency``
-     - sv
-     - planned
+       four best-effort channels loaded, 100-cycle read latency (100 AXI cycles from the AR
+       transfer to its first R beat). At multi-camera the four one-row slices of a group are
+       coded together and end with the group: a real-time frame's first MB is dispatched within
+       1,500 cycles of the end of the best-effort group in progress at its doorbell, or of the
+       doorbell when none is in progress
+     - doorbell (CH_DESC_HEAD write completed on APB) to T_START (src takes the frame's first MB
+       command; the status area's T_START agrees), the group in progress (from src taking its
+       GRP_FIRST MB to src taking its GRP_LAST MB); doorbells in the middle of a group, in its
+       last 1,500 cycles, around the next run's choice and just after the group's end; worst
+       against 1,500
+     - ``fv_venc_enc_rt_start_multicam`` (``dv/tests.list``: four best-effort channels of two
+       256x64 IDR frames, eight chosen points); ``fv_venc_enc_rt_start_perf_multicam`` (512x64
+       frames, three per channel, a seeded point in every group)
+     - top, cmd
+     - registered
    * - Slice NAL unit in memory with its interrupt within 2,500 cycles of its last MB entering
        coarse search
      - per slice (from the src-to-ime handshake of the slice's last MB to the irq edge of its
