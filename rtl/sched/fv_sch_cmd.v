@@ -318,6 +318,7 @@ module fv_sch_cmd #(
   wire                        dma_st_ready;
   wire [            ST_W-1:0] dma_st_data;
   wire [          NUM_CH-1:0] dma_st_pend;
+  wire [          NUM_CH-1:0] dma_fetch_open;
   wire                        dma_idle;
   wire                        dma_ev_valid;
   wire [         FV_CH_W-1:0] dma_ev_ch;
@@ -354,6 +355,7 @@ module fv_sch_cmd #(
   wire                        st_wait_be;
   wire [         FV_CH_W-1:0] st_cur_ch;
   wire                        seq_need_run;
+  wire                        seq_disp_ok;
   wire [          NUM_CH-1:0] seq_pre;
   wire [ NUM_CH*FV_MBY_W-1:0] seq_res_gy;
   wire                        seq_arm_valid;
@@ -477,6 +479,7 @@ module fv_sch_cmd #(
     .dma_st_ready        (dma_st_ready),
     .dma_st_data         (dma_st_data),
     .dma_st_pend         (dma_st_pend),
+    .dma_fetch_open      (dma_fetch_open),
     .sch_stat_tail       (sch_stat_tail),
     .sch_stat_desc_empty (sch_stat_desc_empty),
     .sch_stat_last_status(sch_stat_last_status),
@@ -573,12 +576,14 @@ module fv_sch_cmd #(
     .arb_be_take      (arb_be_take),
     .dma_slot_err     (dma_slot_err),
     .dma_slot_resp    (dma_slot_resp),
+    .dma_fetch_open   (dma_fetch_open),
     .sch_stat_tail    (sch_stat_tail),
     .dma_rd_en        (dma_rd_en),
     .dma_rd_ch        (dma_rd_ch),
     .dma_rd_beat      (dma_rd_beat),
     .dma_rd_data      (dma_rd_data),
     .seq_need_run     (seq_need_run),
+    .seq_disp_ok      (seq_disp_ok),
     .seq_pre          (seq_pre),
     .seq_res_gy       (seq_res_gy),
     .st_run_valid     (st_run_valid),
@@ -684,6 +689,7 @@ module fv_sch_cmd #(
     .st_run_resume     (st_run_resume),
     .st_run_ent        (st_run_ent),
     .seq_need_run      (seq_need_run),
+    .seq_disp_ok       (seq_disp_ok),
     .sch_abort         (sch_abort),
     .ret_drop          (ret_drop),
     .nal_sch_free_valid(nal_sch_free_valid),

@@ -9,6 +9,7 @@
 //   completion record (dma_st_*) is written as the 32-byte status area of descriptor TAIL; on
 //   its write response TAIL advances, the slot empties, CH_STATUS.LAST_* and CH_DL_MISS update
 //   and the FRAME_DONE or FRAME_ERR and DESC_EMPTY causes are raised (dma_ev_*).
+//   dma_fetch_open marks the channels whose tail read is needed or in flight.
 // Latency: slot empty to read request 2 cycles; last read beat to slot full 1 cycle; status
 //   record to AW request 1 cycle; write response to TAIL 1 cycle, causes 1 cycle later.
 // Handshakes: memory-port streams and the status record stream are valid/ready with
@@ -79,6 +80,7 @@ module fv_sch_dma #(
   dma_st_ready,
   dma_st_data,
   dma_st_pend,
+  dma_fetch_open,
   sch_stat_tail,
   sch_stat_desc_empty,
   sch_stat_last_status,
@@ -202,6 +204,7 @@ module fv_sch_dma #(
   output wire dma_st_ready;
   input wire [ST_W-1:0] dma_st_data;
   output wire [NUM_CH-1:0] dma_st_pend;  // status queued or in flight
+  output wire [NUM_CH-1:0] dma_fetch_open;  // doorbell seen: tail read needed or in flight
   // Core-domain register values
   output wire [NUM_CH*16-1:0] sch_stat_tail;  // CH_DESC_TAIL
   output wire [NUM_CH-1:0] sch_stat_desc_empty;  // TAIL equals HEAD
@@ -600,6 +603,17 @@ module fv_sch_dma #(
     end
   end
 
+  // Fetch open per channel (registered): the tail descriptor is needed or its read is in
+  // flight, so a descriptor will arrive in the slot without further doorbells.
+  reg [NUM_CH-1:0] dma_fopen_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dma_fopen_q <= {NUM_CH{1'b0}};
+    end else begin
+      dma_fopen_q <= fch_need | dma_pend_q;
+    end
+  end
+
   // DEADLINE word capture (datapath register, written with the beat that holds it)
   always @(posedge clk) begin
     if (rd_beat && (rd_beat_q == DL_BEAT[DSC_BW-1:0])) begin
@@ -645,6 +659,7 @@ module fv_sch_dma #(
   assign dma_slot_resp = dma_resp_q;
   assign dma_slot_dl = dma_dl_q;
   assign dma_st_pend = dma_stp_q;
+  assign dma_fetch_open = dma_fopen_q;
   assign sch_stat_tail = dma_tail_q;
   assign sch_stat_last_status = dma_lst_q;
   assign sch_stat_last_desc = dma_lsd_q;

@@ -6,9 +6,10 @@
 //   per row), sends the row QP request at each row's first MB and waits for its answer, and
 //   issues MB commands (FV_MBH) with position, DEP, availability, flags, QP, staging slot and
 //   belt tops into three FIFOs (src, rfc, nbr). A best-effort run ends at a group boundary
-//   when a checked real-time frame waits or its quantum is used and another frame waits
+//   when a real-time frame waits (from its doorbell) or its quantum is used and another waits
 //   (preemption: the frame's next group row and position are kept per channel); an aborted
 //   run ends at its group's last MB, flagged FRM_LAST, RUN_LAST, GRP_LAST and SLC_LAST.
+//   seq_disp_ok: every MB issued has been taken by src and src takes one now.
 // Latency: run start to group event 4 cycles; group event to first MB command 3 cycles plus
 //   the row QP answer; then one MB per cycle at most (row starts wait for rate control).
 // Handshakes: valid/ready streams with registered valid and data (FIFO outputs for the MB
@@ -52,6 +53,7 @@ module fv_sch_seq #(
   st_run_resume,
   st_run_ent,
   seq_need_run,
+  seq_disp_ok,
   sch_abort,
   ret_drop,
   nal_sch_free_valid,
@@ -167,6 +169,7 @@ module fv_sch_seq #(
   input wire st_run_resume;
   input wire [FV_FTB_W-1:0] st_run_ent;  // the run's table entry
   output wire seq_need_run;  // no run in progress
+  output wire seq_disp_ok;  // a new run's first MB would be dispatched at once (registered)
   // Aborts and dropped frames
   input wire [FV_TAG_N-1:0] sch_abort;  // frame of tag t aborted
   input wire [NUM_CH-1:0] ret_drop;  // pulse: drop the preempted frame
@@ -782,7 +785,22 @@ module fv_sch_seq #(
     .level    (nbr_lvl)
   );
 
+  // ---- Dispatch ready ----------------------------------------------------------------------
+  // Every MB command issued so far has been taken by src (header register and src FIFO empty),
+  // the rfc and nbr FIFOs have room and src takes a command now: the next run's first MB would
+  // go to src as soon as the sequencer issues it. The frame start engine chooses the next run
+  // only then, so that a run is chosen at the point where its first MB is dispatched.
+  reg disp_ok_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disp_ok_q <= 1'b0;
+    end else begin
+      disp_ok_q <= !hv_q && (src_lvl == 3'd0) && rfc_in_rdy && nbr_in_rdy && sch_src_mbc_ready;
+    end
+  end
+
   // ---- Outputs -----------------------------------------------------------------------------
+  assign seq_disp_ok       = disp_ok_q;
   assign seq_need_run      = (sq_q == Q_IDLE) && !sch_reg_soft_rst;
   assign sch_rfc_grp_valid = gv_q;
   assign sch_rfc_grp_data  = gd_q;
@@ -801,6 +819,6 @@ module fv_sch_seq #(
   assign seq_pre           = pre_q;
   assign seq_res_gy        = rgy_q;
 
-  wire seq_unused = ^{nal_sch_free_slot, src_lvl, rfc_lvl, nbr_lvl, st_run_ent};
+  wire seq_unused = ^{nal_sch_free_slot, rfc_lvl, nbr_lvl, st_run_ent};
 
 endmodule

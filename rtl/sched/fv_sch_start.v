@@ -1,16 +1,17 @@
 // fv_sch_start: frame start engine of the command processor.
-// Function: when the MB sequencer needs a run (seq_need_run) and a frame tag is free, takes
-//   the arbiter's choice (the earliest-deadline real-time candidate, else the round-robin
-//   best-effort one), reads the channel's descriptor from the buffer (FV_DSC_BYTES slot of
-//   fv_sch_dma), checks it (doc/formats.rst, descriptor checks; then NEED_IDR; then the
-//   late-skip policy) and either writes a frame-parameter table entry and starts the run, or
-//   completes the descriptor at once (FV_ST_BUS_ERR for a descriptor read error,
-//   FV_ST_BAD_DESC, FV_ST_NEED_IDR, FV_ST_SKIPPED_LATE) through st_imm_*. A preempted frame
-//   resumes the same way with a new tag (RUNR = 1), without checks. While the sequencer is
-//   busy or no tag is free, the engine pre-checks the other fetched descriptors (lowest channel
-//   first, no tag): a failing one completes at once, a passing one is marked and waits for
-//   the arbiter (checked again when it starts). Per channel it keeps NEED_IDR, frame_num, the
-//   last IDR frame's size and the PPS values in force.
+// Function: when the MB sequencer needs a run (seq_need_run), its first MB would be dispatched
+//   at once (seq_disp_ok) and a frame tag is free, takes the arbiter's choice (the earliest-
+//   deadline real-time candidate, else the round-robin best-effort one while no real-time
+//   frame waits, st_wait_rt counting open fetches), reads the channel's descriptor from the
+//   buffer (FV_DSC_BYTES slot of fv_sch_dma), checks it (doc/formats.rst, descriptor checks;
+//   then NEED_IDR; then the late-skip policy) and either writes a frame-parameter table entry
+//   and starts the run, or completes the descriptor at once (FV_ST_BUS_ERR, FV_ST_BAD_DESC,
+//   FV_ST_NEED_IDR, FV_ST_SKIPPED_LATE) through st_imm_*. A preempted frame resumes the same
+//   way with a new tag (RUNR = 1), without checks. A best-effort start is given up at the
+//   commit when a real-time frame has started to wait. While no run can start, the engine
+//   pre-checks the other fetched descriptors (lowest channel first, no tag): a failing one
+//   completes at once, a passing one is marked and waits for the arbiter (checked again when
+//   it starts). Per channel it keeps NEED_IDR, frame_num, the last IDR frame's size and PPS.
 // Latency: choice to table write 6 + DSC_RD beats cycles (14 at 128-bit beats), table write
 //   to st_run_valid 2 cycles (the entry is valid before the run starts).
 // Handshakes: st_imm_valid/ready stream (registered); st_run_valid, st_frm_valid, arb_be_take
@@ -63,12 +64,14 @@ module fv_sch_start #(
   arb_be_take,
   dma_slot_err,
   dma_slot_resp,
+  dma_fetch_open,
   sch_stat_tail,
   dma_rd_en,
   dma_rd_ch,
   dma_rd_beat,
   dma_rd_data,
   seq_need_run,
+  seq_disp_ok,
   seq_pre,
   seq_res_gy,
   st_run_valid,
@@ -178,6 +181,7 @@ module fv_sch_start #(
   // Descriptor buffer (fv_sch_dma)
   input wire [NUM_CH-1:0] dma_slot_err;  // slot read had a bus error
   input wire [NUM_CH*FV_MRSP_W-1:0] dma_slot_resp;
+  input wire [NUM_CH-1:0] dma_fetch_open;  // tail read needed or in flight
   input wire [NUM_CH*16-1:0] sch_stat_tail;  // ring index of the slot
   output wire dma_rd_en;
   output wire [FV_CH_W-1:0] dma_rd_ch;
@@ -185,6 +189,7 @@ module fv_sch_start #(
   input wire [FV_MEM_DATA_W-1:0] dma_rd_data;
   // MB sequencer
   input wire seq_need_run;  // sequencer has no run
+  input wire seq_disp_ok;  // a new run's first MB would be dispatched at once
   input wire [NUM_CH-1:0] seq_pre;  // channel has a preempted frame
   input wire [NUM_CH*FV_MBY_W-1:0] seq_res_gy;  // its next group row
   output wire st_run_valid;  // pulse: run starts
@@ -210,7 +215,7 @@ module fv_sch_start #(
   input wire [NUM_CH-1:0] ret_set_nidr;  // a frame ended with an error
   output wire st_busy;  // engine works on st_cur_ch
   output wire [FV_CH_W-1:0] st_cur_ch;
-  output wire st_wait_rt;  // a checked real-time frame waits (ends a best-effort run)
+  output wire st_wait_rt;  // a real-time frame waits (ends a best-effort run)
   output wire st_wait_be;  // a checked or preempted best-effort frame waits
   // Status
   output wire [NUM_CH-1:0] sch_stat_need_idr;  // CH_STATUS.NEED_IDR
@@ -486,9 +491,16 @@ module fv_sch_start #(
   end
 
   // ---- Engine FSM --------------------------------------------------------------------------
-  wire go = seq_need_run && free_any && pick_vld;
-  wire pc_go = !(seq_need_run && free_any) && pc_any;
+  // A run is chosen only when its first MB would be dispatched at once (seq_disp_ok), and a
+  // best-effort choice waits while a real-time frame waits that the arbiter does not offer yet
+  // (its descriptor fetch is open, or its candidate is still in the comparator tree). A
+  // best-effort choice is given up at the commit if a real-time frame has started to wait.
+  reg  wait_rt_q;
+  wire run_ok = seq_need_run && seq_disp_ok && free_any;
+  wire go = run_ok && pick_vld && (arb_rt_vld || !wait_rt_q);
+  wire pc_go = !run_ok && pc_any;
   wire commit_ok = arb_cand[ch_q];  // the channel is still a candidate
+  wire be_yield = !pc_q && !sch_reg_class[ch_q] && wait_rt_q;  // give up a best-effort start
   wire imm_take = st_imm_valid && st_imm_ready;
 
   always @(posedge clk or negedge rst_n) begin
@@ -530,7 +542,7 @@ module fv_sch_start #(
           if (!commit_ok || (pc_q && (c2_code_q == FV_ST_OK))) begin
             st_q <= S_IDLE;
           end else if (res_q || (c2_code_q == FV_ST_OK)) begin
-            st_q <= S_WRT;
+            st_q <= be_yield ? S_IDLE : S_WRT;
           end else begin
             st_q <= S_IMM;
           end
@@ -561,17 +573,18 @@ module fv_sch_start #(
     end
   end
 
-  // Waiting frames for the sequencer's run-end decision: only descriptors that passed a
-  // pre-check (or preempted frames) end a best-effort run, so a failing descriptor never
-  // causes a preemption. Registered.
-  reg wait_rt_q;
+  // Waiting frames for the sequencer's run-end decision and the choice, registered. A real-time
+  // channel waits from its doorbell: its descriptor fetch is open, or its fetched descriptor
+  // makes it a new-frame candidate (checked or not yet). A best-effort frame waits only with a
+  // descriptor that passed a pre-check, or preempted, so a failing best-effort descriptor never
+  // causes a preemption.
   reg wait_be_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_rt_q <= 1'b0;
       wait_be_q <= 1'b0;
     end else begin
-      wait_rt_q <= ((chk_q & ~seq_pre & arb_cand & sch_reg_class) != {NUM_CH{1'b0}});
+      wait_rt_q <= (((dma_fetch_open | (arb_cand & ~seq_pre)) & sch_reg_class) != {NUM_CH{1'b0}});
       wait_be_q <= ((((chk_q & ~seq_pre) | seq_pre) & arb_cand & ~sch_reg_class) != {NUM_CH{1'b0}});
     end
   end
@@ -659,7 +672,9 @@ module fv_sch_start #(
   end
 
   // ---- Outputs -----------------------------------------------------------------------------
-  assign arb_be_take       = (st_q == S_IDLE) && go && !arb_rt_vld;
+  // The round-robin grant is held until taken: a best-effort choice is taken when it commits
+  // (table write, or the immediate completion of its descriptor), not when it is given up.
+  assign arb_be_take       = !pc_q && !sch_reg_class[ch_q] && ((st_q == S_WRT) || imm_take);
   assign dma_rd_en         = (st_q == S_READ);
   assign dma_rd_ch         = ch_q;
   assign dma_rd_beat       = beat_q;
