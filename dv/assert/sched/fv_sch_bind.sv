@@ -72,7 +72,6 @@ bind fv_sch_cmd fv_sch_chk #(
   .ev_cause    (sch_irq_ev_cause),
   .seq_hpush   (u_seq.hpush),
   .seq_hdata   (u_seq.hd_q),
-  .seq_gv      (u_seq.gv_q),
   .seq_segmode (ROWS_IN_TURN != 0),
   .stg_cnt     (sch_reg_stg_cnt),
   .stg_used    (u_seq.sused_q),

@@ -80,7 +80,6 @@ module fv_sch_chk #(
   ev_cause,
   seq_hpush,
   seq_hdata,
-  seq_gv,
   seq_segmode,
   stg_cnt,
   stg_used,
@@ -175,7 +174,6 @@ module fv_sch_chk #(
   // Sequencer internals
   input logic seq_hpush;  // MB header enters the three FIFOs
   input logic [FV_MBH_W-1:0] seq_hdata;
-  input logic seq_gv;  // group event not yet taken by rfc
   input logic seq_segmode;  // 1: rows in turn (a segment is a row)
   input logic [NUM_CH*5-1:0] stg_cnt;  // CH_STG_SLOT_CNT per channel
   input logic [NUM_CH*5-1:0] stg_used;  // slots in use per channel
@@ -382,10 +380,27 @@ module fv_sch_chk #(
   end
 
   // ---- Group-start event before the segment's first MB command -----------------------------
+  // Events and segments correspond one to one in order (every segment has a first MB, and a run
+  // ends only at a group's last MB), and the events may run ahead of the MB commands: the n-th
+  // segment's first MB may be pushed only once n events have been taken by rfc in earlier
+  // cycles. The counters differ by less than 128, so their 8-bit difference is exact.
+  logic [7:0] grp_ev_n;  // group-start events taken by rfc
+  logic [7:0] grp_seg_n;  // segments whose first MB has been pushed
+  logic       grp_seg_first;
+  assign grp_seg_first = seq_hpush && seq_hdata[FV_MBH_FLG_LSB + FV_MBF_ROW_FIRST] &&
+      (seq_segmode || seq_hdata[FV_MBH_FLG_LSB + FV_MBF_GRP_FIRST]);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grp_ev_n  <= '0;
+      grp_seg_n <= '0;
+    end else begin
+      grp_ev_n  <= grp_ev_n + 8'(grp_valid && grp_ready);
+      grp_seg_n <= grp_seg_n + 8'(grp_seg_first);
+    end
+  end
   a_grp_first :
-  assert property (seq_hpush && seq_hdata[FV_MBH_FLG_LSB + FV_MBF_ROW_FIRST] &&
-                   (seq_segmode || seq_hdata[FV_MBH_FLG_LSB + FV_MBF_GRP_FIRST]) |-> !seq_gv)
-  else fv_chk_log::report("sch_grp_first", "MB command before its group-start event");
+  assert property (grp_seg_first |-> $signed(grp_ev_n - grp_seg_n) > 8'sd0)
+  else fv_chk_log::report("sch_grp_first", "MB command before its segment's group-start event");
 
   // ---- Row QP: one request open at a time, one answer per request --------------------------
   logic [1:0] rq_open;
