@@ -609,6 +609,14 @@ expected values come from sw/regs/fv_venc_regs.csv.
      - ``fv_venc_enc_abort_multicam``, ``fv_venc_enc_soft_rst_multicam``
      - cmd
      - registered
+   * - Group-start events running ahead of the MB commands (sensor-node, rows in turn)
+     - a best-effort channel of 16x80 frames (one MB per row) and a real-time channel of 32x48
+       frames, doorbells back to back (BE I, RT I, BE P, RT P, ...); the checker rule
+       sch_grp_first (a segment's first MB pushed only after its own event was taken by rfc);
+       streams and reconstructions against the model and ffmpeg
+     - ``fv_venc_enc_grp_first_sensor``
+     - top
+     - registered
    * - Driver against a register model; header offsets against the description
      - every register and field of the description; ring wrap; ISR clears only read causes
      - ``fv_venc_drv_test``

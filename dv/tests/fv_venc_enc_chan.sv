@@ -11,7 +11,8 @@
 // add_frame: BUS_ERROR, ABORTED, or NEED_IDR without a model encode); FRAME_ERR and ABORT_DONE
 // are then accepted. With lockstep set the doorbell hands the frames to hardware one at a time,
 // each after the previous one has completed, so that a test can change the memory model's error
-// windows between frames (hooks before_submit, frame_done and published, empty here).
+// windows between frames (hooks before_submit, frame_done and published, empty here). With
+// hold_doorbell set the test hands the frames over itself, one doorbell each (ring_next).
 class fv_venc_enc_chan #(
   int DATA_W     = 128,
   int ADDR_W     = 40,
@@ -95,6 +96,8 @@ class fv_venc_enc_chan #(
   bit vary_idr_id;  // IDR_PIC_ID differs between IDR frames (consecutive IDRs in the stream)
   int n_sub;  // frames handed to hardware by the doorbell
   int n_first;  // without lockstep: frames of the first doorbell (0: all)
+  bit hold_doorbell;  // submit() rings no doorbell: the test hands each frame over (ring_next)
+  longint ring_cycle[$];  // core cycle at which each ring_next doorbell write completed
   bit abort_wait;  // CH_ABORT written, ABORT_DONE not yet serviced
   bit enable_next;  // CH_CTRL.EN to be set again before the next doorbell (after an abort)
   int n_abort_done;
@@ -180,6 +183,7 @@ class fv_venc_enc_chan #(
     vary_idr_id   = 1'b0;
     n_sub         = 0;
     n_first       = 0;
+    hold_doorbell = 1'b0;
     abort_wait    = 1'b0;
     enable_next   = 1'b0;
     n_abort_done  = 0;
@@ -588,6 +592,7 @@ class fv_venc_enc_chan #(
       desc_idx.push_back(k);
     end
     doorbell_cycle = env.vif.core_cycle;
+    if (hold_doorbell) return;
     if (lockstep) begin
       next_submit();
       return;
@@ -613,6 +618,18 @@ class fv_venc_enc_chan #(
       enable_next = 1'b0;
     end
     env.wr_ok(ca("CH_DESC_HEAD"), unsigned'((desc_idx[n_sub] + 1) % desc_n), "doorbell, one frame");
+    n_sub++;
+  endtask
+
+  // The next frame to hardware by one doorbell write (tests that set hold_doorbell); the core
+  // cycle at the end of the APB write is recorded.
+  task automatic ring_next();
+    if (n_sub >= descs.size()) begin
+      env.fail($sformatf("%s: doorbell with no frame left to hand over", tag()));
+      return;
+    end
+    env.wr_ok(ca("CH_DESC_HEAD"), unsigned'((desc_idx[n_sub] + 1) % desc_n), "doorbell, one frame");
+    ring_cycle.push_back(env.vif.core_cycle);
     n_sub++;
   endtask
 

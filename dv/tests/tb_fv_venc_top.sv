@@ -11,13 +11,13 @@
 // FV_TB_ENC (file lists dv/tests/fv_venc_enc_<config>.f, which add the reference model and the
 // environment package) it also runs the encoding tests: +fv_test=<ipp|src_nv12|src_i420|crop|
 // slice_row|slice_group|slice_frame|pan|axi_random|ring_wrap_ep|ring_full|dbf_idc|qp|ipb|
-// ipb_mix|i16|perf|bus_error|abort|rc|regul|axi_limits|soft_rst>.
+// ipb_mix|i16|perf|bus_error|abort|rc|regul|axi_limits|soft_rst|rt_start|grp_first>.
 // For perf, three probes report to the test (fv_venc_enc_perf_test): each MB's coarse-search
 // entry (the src_ime_mb handshake inside fv_venc_pipe), nal's slice-done records (nal_sch_sdn,
 // ABT = 0) and the APB-domain event records that set CH_INT_STATUS.SLICE_DONE (at the next PCLK
 // edge, where irq follows them); a fourth hands sch's group-start events (sch_rfc_grp) to every
-// encoding test (belt tops checked by the B-frame tests). They observe the design and drive
-// nothing.
+// encoding test (belt tops checked by the B-frame tests); a fifth hands every MB command taken
+// by src (sch_src_mbc) to the real-time start test. They observe the design and drive nothing.
 `timescale 1ns / 1ps
 
 `ifdef FV_CFG_SENSOR
@@ -210,6 +210,9 @@ module tb_fv_venc_top;
   fv_venc_enc_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) enc_cur;
   wire probe_grp_take;
   wire [FV_GRP_W-1:0] probe_grp_data;
+  fv_venc_enc_rt_start_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) rt_start_test;
+  wire probe_mbc_take;
+  wire [FV_MBH_W-1:0] probe_mbc_data;
 
   assign probe_ime_take = u_dut.u_venc.u_pipe.src_ime_mb_valid &&
       u_dut.u_venc.u_pipe.src_ime_mb_ready;
@@ -221,6 +224,17 @@ module tb_fv_venc_top;
   assign probe_ev_data = u_dut.u_venc.u_sch_regs.ev_dst_data;
   assign probe_grp_take = u_dut.u_venc.sch_rfc_grp_valid && u_dut.u_venc.sch_rfc_grp_ready;
   assign probe_grp_data = u_dut.u_venc.sch_rfc_grp_data;
+  assign probe_mbc_take = u_dut.u_venc.sch_src_mbc_valid && u_dut.u_venc.sch_src_mbc_ready;
+  assign probe_mbc_data = u_dut.u_venc.sch_src_mbc_data;
+
+  // MB commands taken by src (the dispatch of an MB) for the real-time start test
+  always @(posedge vif.core_clk) begin
+    if (rt_start_test != null && probe_mbc_take)
+      rt_start_test.mb_dispatch(int'(probe_mbc_data[FV_MBH_CH_LSB+:FV_MBH_CH_W]),
+                                probe_mbc_data[FV_MBH_FLG_LSB+FV_MBF_FRM_FIRST],
+                                probe_mbc_data[FV_MBH_FLG_LSB+FV_MBF_GRP_FIRST],
+                                probe_mbc_data[FV_MBH_FLG_LSB+FV_MBF_GRP_LAST], vif.core_cycle);
+  end
 
   always @(posedge vif.core_clk) begin
     if (enc_cur != null && probe_grp_take)
@@ -272,6 +286,7 @@ module tb_fv_venc_top;
     fv_venc_enc_rc_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)        rc_test;
     fv_venc_enc_regul_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)     regul_test;
     fv_venc_enc_soft_rst_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT)  soft_rst_test;
+    fv_venc_enc_grp_first_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) grp_first_test;
     found = 1'b1;
     case (which)
       "ipp": begin
@@ -353,6 +368,14 @@ module tb_fv_venc_top;
       "soft_rst": begin
         soft_rst_test = new(vif, axi, apb, cfg, name);
         enc_test      = soft_rst_test;
+      end
+      "rt_start": begin
+        rt_start_test = new(vif, axi, apb, cfg, name);
+        enc_test      = rt_start_test;
+      end
+      "grp_first": begin
+        grp_first_test = new(vif, axi, apb, cfg, name);
+        enc_test       = grp_first_test;
       end
       default: found = 1'b0;
     endcase
