@@ -50,6 +50,19 @@ are not per-frame figures there.
   loses the pipeline drain at each frame boundary of a single channel.
 - sched: the context record is held as per-channel registers, not a RAM; SLICE_IDX, SEQ_OK,
   STG_RD and STG_SEQ are not held (they belong to nal and vlc).
+- sched: a real-time doorbell that reaches the command processor after a best-effort run's
+  commit (the cycle before its table write, about 15 cycles plus the row QP answer before that
+  run's first MB is dispatched) waits for that run's first group, beyond the real-time start
+  bound (doc/sched.rst, real-time start latency). The doorbell points of
+  ``fv_venc_enc_rt_start_*`` do not aim at that window and have not hit it.
+- sched: a best-effort run that continues past a group boundary (its quantum above the groups
+  coded, or no other best-effort frame waiting) decides so when the group's last MB enters the
+  header register, up to five MB commands before src takes that MB; a real-time doorbell in that
+  interval waits for the next group as well, beyond the bound. Not tested: the real-time start
+  tests have quantum 1 and four loaded best-effort channels, whose runs all end at every group.
+- sched: the next run is chosen only once src has taken the previous run's last MB, so at a run
+  switch its group-start event, and with it rfc's belt fill, no longer overlaps the drain of the
+  MB command FIFOs; the cost per switch has not been measured on its own.
 - refc: sensor-node B fills need 192 cycles per column with every tile row in the frame and
   memory streaming at full rate (``fv_rfc_sensor``; 176.7 on average over its B frame), 8 cycles
   under the 200-cycle stage budget; the 180 aimed at is below the 192 beat cycles of the six
@@ -298,11 +311,19 @@ one-row slices, multi-camera):
   so it only prints) passes since md's region reads: 443.8 core cycles per MB (I 307.0, P 580.7),
   739.6 luma reference bytes per MB on the P frame, slice-done latency worst 5,174 cycles (IDR
   frame; P frame worst 1,933).
-- ``make perf`` has no test of the real-time start latency yet. Its regulator measurement
-  ``fv_venc_enc_regul_perf_multicam`` (ten frames on each of four channels) passed when run
-  with the -O0 build of the encoding tests (not through ``make perf``'s -O1 build; the figures
-  are core cycles and bytes, so they do not depend on it): fullest 10,000-core-cycle windows
-  104.49%, 102.95%, 102.68% and 102.28% of the budgets (CH_REG_RATE 176, 224, 288, 352).
+- Real-time start latency (``fv_venc_enc_rt_start_perf_multicam``, make perf: four best-effort
+  channels of three 512x64 IDR frames each, one group per frame, quantum 1, reads answered 100
+  AXI cycles after their AR handshake, a 32x32 real-time frame rung at a seeded point of each of
+  the 12 groups: five in the middle, six in the group's last 1,500 cycles, one between groups):
+  T_START at most 290 core cycles after the end of the best-effort group in progress at the
+  doorbell, or after the doorbell when none was (bound 1,500, met; at most 213 with the 256x64
+  frames of ``fv_venc_enc_rt_start_multicam`` in make test). 512x64 is the largest frame that
+  the encoding tests' channel helper holds (128 MBs), not 1280x720.
+- ``make perf``'s regulator measurement ``fv_venc_enc_regul_perf_multicam`` (ten frames on each
+  of four channels) passed when run with the -O0 build of the encoding tests (not through
+  ``make perf``'s -O1 build; the figures are core cycles and bytes, so they do not depend on
+  it): fullest 10,000-core-cycle windows 104.49%, 102.95%, 102.68% and 102.28% of the budgets
+  (CH_REG_RATE 176, 224, 288, 352).
 - Regulators (``fv_venc_enc_regul_multicam``, make test, two frames on each of four channels,
   CH_REG_DEPTH 64): the fullest 10,000-core-cycle window of each channel held 103.80%, 102.77%,
   102.40% and 102.40% of its budget (CH_REG_RATE 176, 224, 288, 352), within the requirements'

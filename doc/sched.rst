@@ -521,7 +521,7 @@ latency and the crossings). That is well within 1,500 cycles of the end of the b
 in progress at the doorbell, or of the doorbell when none is in progress.
 
 Exceptions, both listed in doc/known-issues.rst: a doorbell that reaches the command processor
-after a best-effort run's commit (about 20 cycles plus the row QP answer before that run's first
+after a best-effort run's commit (about 15 cycles plus the row QP answer before that run's first
 MB is dispatched) waits for that run's first group; and a best-effort run that continues past a
 group boundary (its quantum not used, or no other best-effort frame waiting) decides so when the
 group's last MB is issued, up to five MB commands (the src FIFO) before that MB is dispatched,
@@ -595,7 +595,11 @@ Latencies (core cycles)
   response to TAIL 1, to the interrupt record about 3 more;
 * last done report of a frame's last run to its status write request: about 6.
 
-These figures come from the RTL structure; none is measured by a test yet.
+These figures come from the RTL structure. Measured at the top level
+(``fv_venc_enc_rt_start_multicam``, 100-cycle reads, TIMER_PRESCALE 0): a real-time frame rung
+with no best-effort group in progress is dispatched 171 cycles after its CH_DESC_HEAD write
+completes on APB, and one rung during a group 188 to 213 cycles after src has taken the group's
+last MB (253 to 290 with the 512x64 frames of ``fv_venc_enc_rt_start_perf_multicam``).
 
 Verification
 ------------
