@@ -512,13 +512,15 @@ MB; its end is the dispatch of its last MB. At multi-camera the four one-row sli
 are coded together and end with the group. Rule: a real-time frame whose doorbell reaches the
 command processor (its CH_DESC_HEAD copy changes) while a best-effort group is in progress, or
 while none is and no best-effort run has been committed, is chosen at the next run choice. That
-choice comes once src has taken the last MB of the group in progress (the best-effort run ends
-there, because the real-time frame waits when the group's last MB is issued), or at once when no
-group is in progress. Its first MB is then dispatched after the start engine's latency, the
-group-start event, the row QP answer and src taking the command, a few tens of cycles, or after
-its descriptor fetch when that is still open (one read on client desc: 100 AXI cycles of read
-latency and the crossings). That is well within 1,500 cycles of the end of the best-effort group
-in progress at the doorbell, or of the doorbell when none is in progress.
+choice comes once src has taken the last MB of the group in progress, or at once when no group
+is in progress; the best-effort run ends at that group because the real-time frame already waits
+when the group's last MB is issued, or because its quantum is used and another best-effort frame
+waits (otherwise the second exception below applies). Its first MB is then dispatched after the
+start engine's latency, the group-start event, the row QP answer and src taking the command, a
+few tens of cycles, or after its descriptor fetch when that is still open (one read on client
+desc: 100 AXI cycles of read latency and the crossings). That is well within 1,500 cycles of the
+end of the best-effort group in progress at the doorbell, or of the doorbell when none is in
+progress.
 
 Exceptions, both listed in doc/known-issues.rst: a doorbell that reaches the command processor
 after a best-effort run's commit (about 15 cycles plus the row QP answer before that run's first
