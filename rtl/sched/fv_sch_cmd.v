@@ -681,6 +681,7 @@ module fv_sch_cmd #(
     .sch_reg_quantum   (sch_reg_quantum),
     .sch_reg_stg_cnt   (sch_reg_stg_cnt),
     .sch_reg_ch_en     (sch_reg_ch_en),
+    .sch_reg_class     (sch_reg_class),
     .st_wait_rt        (st_wait_rt),
     .st_wait_be        (st_wait_be),
     .st_run_valid      (st_run_valid),

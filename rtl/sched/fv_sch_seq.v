@@ -9,7 +9,8 @@
 //   when a real-time frame waits (from its doorbell) or its quantum is used and another waits
 //   (preemption: the frame's next group row and position are kept per channel); an aborted
 //   run ends at its group's last MB, flagged FRM_LAST, RUN_LAST, GRP_LAST and SLC_LAST.
-//   seq_disp_ok: every MB issued has been taken by src and src takes one now.
+//   seq_disp_ok: every MB issued has been taken by src and src takes one now; a continuing
+//   best-effort run holds its group's last MB for it while a real-time channel is enabled.
 // Latency: run start to group event 4 cycles; group event to first MB command 3 cycles plus
 //   the row QP answer; then one MB per cycle at most (row starts wait for rate control).
 // Handshakes: valid/ready streams with registered valid and data (FIFO outputs for the MB
@@ -45,6 +46,7 @@ module fv_sch_seq #(
   sch_reg_quantum,
   sch_reg_stg_cnt,
   sch_reg_ch_en,
+  sch_reg_class,
   st_wait_rt,
   st_wait_be,
   st_run_valid,
@@ -159,8 +161,9 @@ module fv_sch_seq #(
   input wire [NUM_CH*8-1:0] sch_reg_quantum;  // CH_WRR_WEIGHT.QUANTUM
   input wire [NUM_CH*5-1:0] sch_reg_stg_cnt;  // CH_STG_SLOT_CNT.COUNT
   input wire [NUM_CH-1:0] sch_reg_ch_en;  // CH_CTRL.EN (rising edge: slot counters to 0)
+  input wire [NUM_CH-1:0] sch_reg_class;  // CH_CLASS.CLASS (1 real-time)
   // Waiting frames for the preemption decision (fv_sch_start)
-  input wire st_wait_rt;  // a checked real-time frame waits
+  input wire st_wait_rt;  // a real-time frame waits (from its doorbell)
   input wire st_wait_be;  // another best-effort frame waits (checked or preempted)
   // Run start (fv_sch_start)
   input wire st_run_valid;
@@ -302,6 +305,8 @@ module fv_sch_seq #(
   wire                rfc_in_rdy;
   wire                nbr_in_rdy;
   wire                hpush;  // header enters the three FIFOs
+  reg                 disp_ok_q;  // the next MB issued would be dispatched at once
+  reg                 rt_on_q;  // some real-time channel has CH_CTRL.EN
 
   assign hpush = hv_q && src_in_rdy && rfc_in_rdy && nbr_in_rdy;
 
@@ -328,8 +333,6 @@ module fv_sch_seq #(
   // The first MB of a segment (group, or row in rows-in-turn order) waits until its group-start
   // event has been taken by rfc, so the event precedes the segment's MB commands on every path.
   wire w_segf = w_x0 && ((SKW == 0) || (r_q == 2'd0));
-  wire w_emit = (sq_q == Q_EMIT) && w_in && !w_needqp && (!hv_q || hpush) && !(w_segf && gv_q);
-  wire w_adv = (sq_q == Q_EMIT) && (w_emit || !w_in);
   // Slice position of the row
   wire                s_row0 = (slh_q == FV_SLH_ROW) ? 1'b1 :
                                (slh_q == FV_SLH_GROUP) ? (r_q == 2'd0) :
@@ -345,6 +348,13 @@ module fv_sch_seq #(
                               (!cls_q && (st_wait_rt ||
                                           (st_wait_be && ((gcnt_q + 8'd1) >=
                                                           sch_reg_quantum_v[ch_q]))));
+  // A best-effort run that would continue past this group while a real-time channel is enabled
+  // holds the group's last MB until src has taken every MB before it and takes MBs (disp_ok_q),
+  // and decides then: a real-time doorbell until that MB's dispatch still ends the run here.
+  wire f_hold = f_glast && !e_run && !cls_q && rt_on_q && !disp_ok_q;
+  wire w_emit = (sq_q == Q_EMIT) && w_in && !w_needqp && (!hv_q || hpush) && !(w_segf && gv_q) &&
+                !f_hold;
+  wire w_adv = (sq_q == Q_EMIT) && (w_emit || !w_in);
   // An aborted run ends at its group's last MB: every row holding a slot gets its ROW_LAST MB
   wire f_fin = f_glast && e_run;  // this MB ends the run
   wire f_aend = w_abt && f_glast;  // the aborted run's last MB
@@ -787,15 +797,18 @@ module fv_sch_seq #(
 
   // ---- Dispatch ready ----------------------------------------------------------------------
   // Every MB command issued so far has been taken by src (header register and src FIFO empty),
-  // the rfc and nbr FIFOs have room and src takes a command now: the next run's first MB would
-  // go to src as soon as the sequencer issues it. The frame start engine chooses the next run
-  // only then, so that a run is chosen at the point where its first MB is dispatched.
-  reg disp_ok_q;
+  // the rfc and nbr FIFOs have room and src takes a command now: the next MB would go to src as
+  // soon as the sequencer issues it. The frame start engine commits a best-effort start only
+  // then, and a continuing best-effort run issues its group's last MB only then (f_hold), so
+  // that each best-effort decision is taken where its MB is dispatched. rt_on_q: a real-time
+  // channel is enabled.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       disp_ok_q <= 1'b0;
+      rt_on_q   <= 1'b0;
     end else begin
       disp_ok_q <= !hv_q && (src_lvl == 3'd0) && rfc_in_rdy && nbr_in_rdy && sch_src_mbc_ready;
+      rt_on_q   <= ((sch_reg_ch_en & sch_reg_class) != {NUM_CH{1'b0}});
     end
   end
 

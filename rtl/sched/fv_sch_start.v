@@ -1,19 +1,20 @@
 // fv_sch_start: frame start engine of the command processor.
-// Function: when the MB sequencer needs a run (seq_need_run), its first MB would be dispatched
-//   at once (seq_disp_ok) and a frame tag is free, takes the arbiter's choice (the earliest-
-//   deadline real-time candidate, else the round-robin best-effort one while no real-time
-//   frame waits, st_wait_rt counting open fetches), reads the channel's descriptor from the
-//   buffer (FV_DSC_BYTES slot of fv_sch_dma), checks it (doc/formats.rst, descriptor checks;
-//   then NEED_IDR; then the late-skip policy) and either writes a frame-parameter table entry
-//   and starts the run, or completes the descriptor at once (FV_ST_BUS_ERR, FV_ST_BAD_DESC,
-//   FV_ST_NEED_IDR, FV_ST_SKIPPED_LATE) through st_imm_*. A preempted frame resumes the same
-//   way with a new tag (RUNR = 1), without checks. A best-effort start is given up at the
-//   commit when a real-time frame has started to wait. While no run can start, the engine
-//   pre-checks the other fetched descriptors (lowest channel first, no tag): a failing one
-//   completes at once, a passing one is marked and waits for the arbiter (checked again when
-//   it starts). Per channel it keeps NEED_IDR, frame_num, the last IDR frame's size and PPS.
-// Latency: choice to table write 6 + DSC_RD beats cycles (14 at 128-bit beats), table write
-//   to st_run_valid 2 cycles (the entry is valid before the run starts).
+// Function: when the MB sequencer needs a run (seq_need_run) and a frame tag is free, takes
+//   the arbiter's choice (the earliest-deadline real-time candidate, else the round-robin
+//   best-effort one while no real-time frame waits, st_wait_rt counting open fetches), reads
+//   the channel's descriptor from the buffer (FV_DSC_BYTES slot of fv_sch_dma), checks it
+//   (doc/formats.rst, descriptor checks; then NEED_IDR; then the late-skip policy) and either
+//   writes a frame-parameter table entry and starts the run, or completes the descriptor at
+//   once (FV_ST_BUS_ERR, FV_ST_BAD_DESC, FV_ST_NEED_IDR, FV_ST_SKIPPED_LATE) through st_imm_*.
+//   A preempted frame resumes the same way with a new tag (RUNR = 1), without checks. A
+//   best-effort start commits only when its first MB would be dispatched at once (seq_disp_ok)
+//   and is given up if a real-time frame waits by then. While the sequencer is busy or no tag
+//   is free, the engine pre-checks the other fetched descriptors (lowest channel first, no
+//   tag): a failing one completes at once, a passing one is marked and waits for the arbiter
+//   (checked again when it starts). Per channel it keeps NEED_IDR, frame_num, the last IDR
+//   frame's size and PPS.
+// Latency: choice to table write 6 + DSC_RD beats cycles (14 at 128-bit beats), plus the wait
+//   for seq_disp_ok of a best-effort start; table write to st_run_valid 2 cycles.
 // Handshakes: st_imm_valid/ready stream (registered); st_run_valid, st_frm_valid, arb_be_take
 //   and ft_wr_en are pulses.
 module fv_sch_start #(
@@ -146,6 +147,7 @@ module fv_sch_start #(
   localparam [3:0] S_VLD = 4'd7;
   localparam [3:0] S_RUN = 4'd8;
   localparam [3:0] S_IMM = 4'd9;
+  localparam [3:0] S_WAIT = 4'd10;  // best-effort start checked, waits for seq_disp_ok
 
   generate
     if (FV_MEM_ADDR_W != 40) begin : g_bad_addr
@@ -491,16 +493,16 @@ module fv_sch_start #(
   end
 
   // ---- Engine FSM --------------------------------------------------------------------------
-  // A run is chosen only when its first MB would be dispatched at once (seq_disp_ok), and a
+  // The next run is prepared (descriptor read and checked) as soon as the sequencer has none. A
   // best-effort choice waits while a real-time frame waits that the arbiter does not offer yet
-  // (its descriptor fetch is open, or its candidate is still in the comparator tree). A
-  // best-effort choice is given up at the commit if a real-time frame has started to wait.
+  // (its descriptor fetch is open, or its candidate is still in the comparator tree), and a
+  // checked best-effort start commits only when its first MB would be dispatched at once
+  // (S_WAIT until seq_disp_ok); it is given up if a real-time frame has started to wait by then.
+  // A real-time start commits at once: it is never given up.
   reg  wait_rt_q;
-  wire run_ok = seq_need_run && seq_disp_ok && free_any;
-  wire go = run_ok && pick_vld && (arb_rt_vld || !wait_rt_q);
-  wire pc_go = !run_ok && pc_any;
+  wire go = seq_need_run && free_any && pick_vld && (arb_rt_vld || !wait_rt_q);
+  wire pc_go = !(seq_need_run && free_any) && pc_any;
   wire commit_ok = arb_cand[ch_q];  // the channel is still a candidate
-  wire be_yield = !pc_q && !sch_reg_class[ch_q] && wait_rt_q;  // give up a best-effort start
   wire imm_take = st_imm_valid && st_imm_ready;
 
   always @(posedge clk or negedge rst_n) begin
@@ -542,9 +544,16 @@ module fv_sch_start #(
           if (!commit_ok || (pc_q && (c2_code_q == FV_ST_OK))) begin
             st_q <= S_IDLE;
           end else if (res_q || (c2_code_q == FV_ST_OK)) begin
-            st_q <= be_yield ? S_IDLE : S_WRT;
+            st_q <= sch_reg_class[ch_q] ? S_WRT : S_WAIT;
           end else begin
             st_q <= S_IMM;
+          end
+        end
+        S_WAIT: begin
+          if (!commit_ok || wait_rt_q || !seq_need_run) begin
+            st_q <= S_IDLE;
+          end else if (seq_disp_ok) begin
+            st_q <= S_WRT;
           end
         end
         S_WRT:  st_q <= S_VLD;
