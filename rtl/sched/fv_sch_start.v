@@ -497,7 +497,8 @@ module fv_sch_start #(
   // best-effort choice waits while a real-time frame waits that the arbiter does not offer yet
   // (its descriptor fetch is open, or its candidate is still in the comparator tree), and a
   // checked best-effort start commits only when its first MB would be dispatched at once
-  // (S_WAIT until seq_disp_ok); it is given up if a real-time frame has started to wait by then.
+  // (at once from S_DEC, else S_WAIT until seq_disp_ok); it is given up if a real-time frame has
+  // started to wait by then (in S_WAIT).
   // A real-time start commits at once: it is never given up.
   reg  wait_rt_q;
   wire go = seq_need_run && free_any && pick_vld && (arb_rt_vld || !wait_rt_q);
@@ -544,7 +545,11 @@ module fv_sch_start #(
           if (!commit_ok || (pc_q && (c2_code_q == FV_ST_OK))) begin
             st_q <= S_IDLE;
           end else if (res_q || (c2_code_q == FV_ST_OK)) begin
-            st_q <= sch_reg_class[ch_q] ? S_WRT : S_WAIT;
+            if (sch_reg_class[ch_q] || (seq_disp_ok && !wait_rt_q)) begin
+              st_q <= S_WRT;
+            end else begin
+              st_q <= S_WAIT;
+            end
           end else begin
             st_q <= S_IMM;
           end
