@@ -51,18 +51,19 @@ are not per-frame figures there.
 - sched: the context record is held as per-channel registers, not a RAM; SLICE_IDX, SEQ_OK,
   STG_RD and STG_SEQ are not held (they belong to nal and vlc).
 - sched: a real-time doorbell that reaches the command processor after a best-effort run's
-  commit (the cycle before its table write, about 15 cycles plus the row QP answer before that
-  run's first MB is dispatched) waits for that run's first group, beyond the real-time start
-  bound (doc/sched.rst, real-time start latency). The doorbell points of
-  ``fv_venc_enc_rt_start_*`` do not aim at that window and have not hit it.
-- sched: a best-effort run that continues past a group boundary (its quantum above the groups
-  coded, or no other best-effort frame waiting) decides so when the group's last MB enters the
-  header register, up to five MB commands before src takes that MB; a real-time doorbell in that
-  interval waits for the next group as well, beyond the bound. Not tested: the real-time start
-  tests have quantum 1 and four loaded best-effort channels, whose runs all end at every group.
-- sched: the next run is chosen only once src has taken the previous run's last MB, so at a run
-  switch its group-start event, and with it rfc's belt fill, no longer overlaps the drain of the
-  MB command FIFOs; the cost per switch has not been measured on its own.
+  commit (its table write, about 12 cycles plus the row QP answer before that run's first MB is
+  dispatched) waits for that run's group, beyond the real-time start bound (doc/sched.rst,
+  real-time start latency); the doorbell points of the real-time start tests have not hit that
+  window. So does a doorbell after a continuing best-effort run's decision: that decision is
+  taken when src takes the group's last MB, and the next group's first MB follows only when src
+  has a free slot again, about one MB later (155 cycles in
+  ``fv_venc_enc_rt_start_q2_multicam``, which fails for it: below, Missed targets). Closing it
+  needs src to report room for two MB commands, or a decision at the next group's first MB.
+- sched: a best-effort run commits only once src has taken the previous run's last MB, and while a
+  real-time channel is enabled a continuing best-effort run issues its group's last MB only then,
+  so at those group boundaries the next group-start event, and with it rfc's belt fill, no longer
+  overlaps the drain of the MB command FIFOs; the cost per boundary has not been measured on its
+  own (without an enabled real-time channel a continuing run does not wait).
 - refc: sensor-node B fills need 192 cycles per column with every tile row in the frame and
   memory streaming at full rate (``fv_rfc_sensor``; 176.7 on average over its B frame), 8 cycles
   under the 200-cycle stage budget; the 180 aimed at is below the 192 beat cycles of the six
@@ -315,10 +316,19 @@ one-row slices, multi-camera):
   channels of three 512x64 IDR frames each, one group per frame, quantum 1, reads answered 100
   AXI cycles after their AR handshake, a 32x32 real-time frame rung at a seeded point of each of
   the 12 groups: five in the middle, six in the group's last 1,500 cycles, one between groups):
-  T_START at most 290 core cycles after the end of the best-effort group in progress at the
-  doorbell, or after the doorbell when none was (bound 1,500, met; at most 213 with the 256x64
+  T_START at most 310 core cycles after the end of the best-effort group in progress at the
+  doorbell, or after the doorbell when none was (bound 1,500, met; at most 171 with the 256x64
   frames of ``fv_venc_enc_rt_start_multicam`` in make test). 512x64 is the largest frame that
   the encoding tests' channel helper holds (128 MBs), not 1280x720.
+- ``fv_venc_enc_rt_start_q2_multicam`` fails (make test; dv/tests.known_fail): four
+  best-effort channels with quantum 2 and two 256x128 IDR frames each (two groups per frame),
+  100-cycle reads, a real-time doorbell in the last MBs of every group but the last. 13 of 15
+  real-time frames start within 154 to 260 cycles of the reference point; the two rung 38 and
+  83 cycles after the end of a frame's first group, when the run had already decided to continue
+  and its next group's first MB was still waiting for src, start 12,834 and 12,824 cycles after
+  their doorbells (bound 1,500; the weakness under sched above), and two points are skipped
+  because those frames were still in flight. Before the continuing run held its group's last MB,
+  eight of its frames missed the bound by about 11,400 cycles.
 - ``make perf``'s regulator measurement ``fv_venc_enc_regul_perf_multicam`` (ten frames on each
   of four channels) passed when run with the -O0 build of the encoding tests (not through
   ``make perf``'s -O1 build; the figures are core cycles and bytes, so they do not depend on

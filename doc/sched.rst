@@ -279,19 +279,21 @@ best-effort one. NUM_CH is checked at elaboration (1 to 8).
 Frame start and descriptor checks (fv_sch_start)
 ------------------------------------------------
 
-The next run is chosen when the MB sequencer has no run, a tag is free and the run's first MB
-would be dispatched at once: every MB command issued so far has been taken by src (the header
-register and the src FIFO are empty), the rfc and nbr FIFOs have room and src takes a command
-(``seq_disp_ok``, registered). The engine then takes the arbiter's choice, the earliest-deadline
-real-time candidate, else the best-effort one, if that channel is still a candidate. A
-best-effort choice is not taken while a real-time frame waits that the arbiter does not offer
-yet (``st_wait_rt`` below: its descriptor fetch is open, or its candidate is still in the
-comparator tree), and a best-effort start is given up at the commit (the cycle before the table
-write) when a real-time frame has started to wait; the round-robin grant is taken only when a
-best-effort choice commits (table write or immediate completion). So a best-effort run is
-committed shortly before its first MB is dispatched, and a real-time frame whose doorbell comes
-before that commit starts before it (Real-time start latency, below). It reads the first 96
-bytes of the slot (six beats at 128 bits) into registers, then checks in two registered stages:
+When the MB sequencer has no run and a tag is free, the engine takes the arbiter's choice (the
+earliest-deadline real-time candidate, else the best-effort one) if that channel is still a
+candidate. A best-effort choice is not taken while a real-time frame waits that the arbiter does
+not offer yet (``st_wait_rt`` below: its descriptor fetch is open, or its candidate is still in
+the comparator tree). A checked best-effort start commits (writes the table entry) only when the
+run's first MB would be dispatched at once: every MB command issued so far has been taken by src
+(the header register and the src FIFO are empty), the rfc and nbr FIFOs have room and src takes
+a command (``seq_disp_ok``, registered). Until then it waits, and it is given up when a
+real-time frame has started to wait or the channel is no longer a candidate. A real-time start
+commits at once, as it is never given up: its MBs queue behind those of the previous run. The
+round-robin grant is taken only when a best-effort choice commits (table write or immediate
+completion), so a start given up keeps its turn. So a best-effort run is committed shortly
+before its first MB is dispatched, and a real-time frame whose doorbell comes before that commit
+starts before it (Real-time start latency, below). The engine reads the first 96 bytes of the
+slot (six beats at 128 bits) into registers, then checks in two registered stages:
 
 1. W_mb and H_mb (CROP_W and CROP_H rounded up to 16), CROP_X + CROP_W, DEADLINE - TICK, the
    effective slice height (CTRL.SLICE_H, or CH_STREAM.SLICE_H for code 3), the descriptor's
@@ -322,7 +324,7 @@ SPS and PPS), the slice height, rate-control mode and FME_ON of the frame for it
 A resumption (a preempted frame) reads the same slot and writes a new entry with RUNR = 1,
 RUNY0 = the next group row, and the frame's saved values; it is not checked again.
 
-Pre-checks. While no run can start (the conditions above), the engine checks the fetched
+Pre-checks. While the sequencer is busy or no tag is free, the engine checks the fetched
 descriptors of the other candidates (lowest channel first, no tag, no table write): a failing
 descriptor completes at once as above; a passing one is marked and is not pre-checked again
 while it stays in its slot. A marked descriptor starts when the arbiter chooses it, and is
@@ -390,7 +392,10 @@ Run end. A run ends after the frame's last MB. A best-effort run also ends after
 of a group when a real-time frame waits (``st_wait_rt``, from its doorbell), or when its
 groups in this run reach the quantum and another best-effort frame waits (a pre-checked
 descriptor or a preempted frame). The decision is taken when the group's last MB is issued
-into the header register: the frame is then *preempted*
+into the header register. While a real-time channel is enabled (CH_CTRL.EN and CH_CLASS
+real-time), a best-effort run that would continue holds its group's last MB until
+``seq_disp_ok`` (every MB before it taken by src, src taking commands), so that the decision is
+taken where that MB is dispatched. When the run ends before the frame does, the frame is *preempted*
 (CH_STATUS.PREEMPTED), its next group row and position are kept per channel, and it becomes a
 candidate for resumption. Real-time runs are never preempted. An aborted run (``sch_abort`` of
 its tag) ends at the last MB of its current group (the group whose slots are assigned; an
@@ -500,8 +505,9 @@ every tile write's response and nbr every colocated write's response. So a P or 
 references are earlier frames of its channel, starts only after every write of its reference
 frames has its response, and a B frame reads colocated data only after those writes are
 acknowledged (doc/architecture.rst, ordering rules). Frames of different channels overlap in the
-pipeline: the next run is chosen once src has taken the previous run's last MB and can take the
-next one, while the MBs of the previous run are still in the pipeline.
+pipeline: a best-effort run commits once src has taken the previous run's last MB and can take
+the next one, a real-time run at once, while the MBs of the previous run are still in the
+pipeline.
 
 Real-time start latency
 -----------------------
@@ -511,25 +517,26 @@ best-effort group is in progress from the dispatch of its first MB to the dispat
 MB; its end is the dispatch of its last MB. At multi-camera the four one-row slices of a group
 are coded together and end with the group. Rule: a real-time frame whose doorbell reaches the
 command processor (its CH_DESC_HEAD copy changes) while a best-effort group is in progress, or
-while none is and no best-effort run has been committed, is chosen at the next run choice. That
-choice comes once src has taken the last MB of the group in progress, or at once when no group
-is in progress; the best-effort run ends at that group because the real-time frame already waits
-when the group's last MB is issued, or because its quantum is used and another best-effort frame
-waits (otherwise the second exception below applies). Its first MB is then dispatched after the
-start engine's latency, the group-start event, the row QP answer and src taking the command, a
-few tens of cycles, or after its descriptor fetch when that is still open (one read on client
-desc: 100 AXI cycles of read latency and the crossings). That is well within 1,500 cycles of the
-end of the best-effort group in progress at the doorbell, or of the doorbell when none is in
-progress.
+while none is and no best-effort run has been committed, starts before any further best-effort
+group. The best-effort run ends at the group in progress, for its quantum or because the
+real-time frame already waits when the group's last MB is issued (for a run that would continue,
+that is where the MB is dispatched: run end, above); a best-effort start not yet committed is given up; and the
+real-time run starts once the sequencer has issued that last MB and the real-time descriptor has
+been fetched and checked. Its first MB then follows the group's last MB to src, or, when no
+group is in progress, is dispatched after its descriptor fetch (one read on client desc: 100
+AXI cycles of read latency and the crossings), the start engine's latency, the group-start
+event and the row QP answer. That is well within 1,500 cycles of the end of the best-effort
+group in progress at the doorbell, or of the doorbell when none is in progress.
 
-Exceptions, both listed in doc/known-issues.rst: a doorbell that reaches the command processor
-after a best-effort run's commit (about 15 cycles plus the row QP answer before that run's first
-MB is dispatched) waits for that run's first group; and a best-effort run that continues past a
-group boundary (its quantum not used, or no other best-effort frame waiting) decides so when the
-group's last MB is issued, up to five MB commands (the src FIFO) before that MB is dispatched,
-so a doorbell in that interval waits for the next group as well. The top-level test
-``fv_venc_enc_rt_start_multicam`` checks the bound with four best-effort channels of one-group
-frames (quantum 1) and 100-cycle reads; ``make perf`` measures it
+Exceptions, listed in doc/known-issues.rst: a doorbell that reaches the command processor after
+a best-effort run's commit (about 12 cycles plus the row QP answer before that run's first MB is
+dispatched) waits for that run's group; and one after a continuing best-effort run's decision,
+which is taken when src takes the group's last MB, waits for the next group, whose first MB
+follows when src has a free slot again (about one MB later): for that interval no best-effort
+group is in progress, and the bound is missed. The top-level tests
+``fv_venc_enc_rt_start_multicam`` (quantum 1, one-group frames) and
+``fv_venc_enc_rt_start_q2_multicam`` (quantum 2, two-group frames) check the bound with four
+best-effort channels and 100-cycle reads; ``make perf`` measures it
 (``fv_venc_enc_rt_start_perf_multicam``).
 
 Context state
@@ -586,8 +593,8 @@ Latencies (core cycles)
 * doorbell (HEAD copy changed) to the descriptor read request: 1 (the AR register);
 * last descriptor beat to slot full: 1; slot full to the start engine's choice: up to 5 (the
   arbiter's candidate registers and comparator tree);
-* src taking the last MB of a run, with room in src and the other FIFOs, to the next run's
-  choice: 2 (``seq_disp_ok`` register, then the choice);
+* src taking the last MB of a run, with room in src and the other FIFOs, to the table write of
+  a checked best-effort start waiting for it: 2 (``seq_disp_ok`` register, then the commit);
 * choice to table write: 1 + beats read (6 at 128 bits, 12 at 64 bits) + 4; the entry's valid
   bit rises two cycles after the write, in the cycle of the run start;
 * run start to the first group-start event: about 5 (slot wait, belt top steps); to the first
@@ -600,8 +607,9 @@ Latencies (core cycles)
 These figures come from the RTL structure. Measured at the top level
 (``fv_venc_enc_rt_start_multicam``, 100-cycle reads, TIMER_PRESCALE 0): a real-time frame rung
 with no best-effort group in progress is dispatched 171 cycles after its CH_DESC_HEAD write
-completes on APB, and one rung during a group 188 to 213 cycles after src has taken the group's
-last MB (253 to 290 with the 512x64 frames of ``fv_venc_enc_rt_start_perf_multicam``).
+completes on APB, and one rung during a group 155 to 170 cycles after src has taken the group's
+last MB (154 to 260 in ``fv_venc_enc_rt_start_q2_multicam``; 196 to 310 with the 512x64 frames
+of ``fv_venc_enc_rt_start_perf_multicam``).
 
 Verification
 ------------

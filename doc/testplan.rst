@@ -675,8 +675,10 @@ target.
        last 1,500 cycles, around the next run's choice and just after the group's end; worst
        against 1,500
      - ``fv_venc_enc_rt_start_multicam`` (``dv/tests.list``: four best-effort channels of two
-       256x64 IDR frames, eight chosen points); ``fv_venc_enc_rt_start_perf_multicam`` (512x64
-       frames, three per channel, a seeded point in every group)
+       256x64 IDR frames, eight chosen points), ``fv_venc_enc_rt_start_q2_multicam`` (quantum 2,
+       256x128 frames, a doorbell in the last MBs of each group, preempting at the first);
+       ``fv_venc_enc_rt_start_perf_multicam`` (512x64 frames, three per channel, a seeded point
+       in every group)
      - top, cmd
      - registered
    * - Slice NAL unit in memory with its interrupt within 2,500 cycles of its last MB entering

@@ -67,6 +67,7 @@ class fv_venc_enc_chan #(
   int reg_rate;  // CH_REG_RATE (0: regulator off)
   int reg_depth;  // CH_REG_DEPTH, written before CH_REG_RATE when not negative
   int desc_n;  // CH_DESC_SIZE
+  int quantum;  // CH_WRR_WEIGHT.QUANTUM
   int slot_cnt;  // CH_STG_SLOT_CNT
   int slot_size;  // CH_STG_SLOT_SIZE, bytes
   int bs_size;  // CH_BS_SIZE, bytes
@@ -151,6 +152,7 @@ class fv_venc_enc_chan #(
     gain          = 0;
     qos           = 4'($urandom);
     desc_n        = 8;
+    quantum       = 1;
     slot_cnt      = 8;
     slot_size     = 0;
     bs_size       = 64 * 1024;
@@ -534,7 +536,7 @@ class fv_venc_enc_chan #(
                "%s: %0d frames do not fit a ring of %0d descriptors", tag(), descs.size(), desc_n));
     env.wr_ok(ca("CH_CLASS"), 32'(is_rt), "setup: class");
     env.wr_ok(ca("CH_DL_POLICY"), 32'd0, "setup: late frames coded");
-    env.wr_ok(ca("CH_WRR_WEIGHT"), 32'd1, "setup: WRR quantum");
+    env.wr_ok(ca("CH_WRR_WEIGHT"), unsigned'(quantum), "setup: WRR quantum");
     env.wr_ok(ca("CH_QOS"), 32'(qos), "setup: QoS");
     a = 40'(region + OfsDesc);
     env.wr_ok(ca("CH_DESC_BASE_LO"), a[31:0], "setup: descriptor ring");

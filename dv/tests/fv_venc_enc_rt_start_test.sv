@@ -22,7 +22,10 @@
 // group and its end) and just after a group's end. With +rt_perf (make perf): frames of 512x64
 // (the largest the channel helper's memory plan holds, one group of 128 MBs), +rt_be_frames=N
 // per best-effort channel, and one doorbell per group at seeded random points spread over the
-// whole group, half of them in its last 1,500 cycles or just after its end. Every stream,
+// whole group, half of them in its last 1,500 cycles or just after its end. With +rt_quantum=2
+// (make test): quantum 2 and 256x128 frames (two groups), so that a best-effort run continues
+// past its frame's first group unless a real-time frame waits; a doorbell in the last MBs of
+// every group but the last, which preempts the frame at its first group. Every stream,
 // status area and reconstruction is checked as in the other encoding tests (model, ffmpeg).
 // Figures: per real-time frame the doorbell, the group in progress, T_START, doorbell to
 // T_START and T_START minus the bound's reference point; the worst against 1,500.
@@ -40,6 +43,7 @@ class fv_venc_enc_rt_start_test #(
   localparam int ReadLatency = 100;  // AXI cycles
 
   bit perf;
+  int quantum;  // CH_WRR_WEIGHT.QUANTUM of the best-effort channels
   int be_w;
   int be_h;
   int be_frames;
@@ -71,9 +75,10 @@ class fv_venc_enc_rt_start_test #(
     super.new(vif, axi_vif, apb_vif, cfg, test_name);
     perf = $test$plusargs("rt_perf");
     if (!$value$plusargs("rt_be_frames=%d", be_frames)) be_frames = perf ? 3 : 2;
+    if (!$value$plusargs("rt_quantum=%d", quantum)) quantum = 1;
     be_w          = perf ? 512 : 256;
-    be_h          = 64;
-    grp_mbs       = (be_w / 16) * (be_h / 16);
+    be_h          = (quantum > 1) ? 128 : 64;
+    grp_mbs       = (be_w / 16) * 4;
     n_skipped     = 0;
     cur_grp       = -1;
     cur_n         = 0;
@@ -117,15 +122,25 @@ class fv_venc_enc_rt_start_test #(
       env.fail("the real-time start test is planned for the multi-camera configuration");
       return -1;
     end
-    if (be_frames < 2 || be_frames > 6) begin
-      env.fail($sformatf("+rt_be_frames=%0d outside 2 to 6", be_frames));
+    if (be_frames < 2 || be_frames > 6 || quantum < 1 || quantum > 2 || (perf && quantum > 1)) begin
+      env.fail($sformatf(
+               "+rt_be_frames=%0d outside 2 to 6, or +rt_quantum=%0d outside 1 to 2 %s",
+               be_frames,
+               quantum,
+               "(1 with +rt_perf)"
+               ));
       return -1;
     end
     env.mem_cfg.set_ideal();
     env.mem_cfg.rd_lat_min = ReadLatency;
     env.mem_cfg.rd_lat_max = ReadLatency;
-    n_grp                  = NumBe * be_frames;
-    if (!perf) begin
+    n_grp                  = NumBe * be_frames * (be_h / 64);
+    if (quantum > 1) begin
+      // Two groups per frame: the first group of a frame ends its run only when a real-time
+      // frame waits, so doorbells in its last MBs test a run that would continue.
+      int ks[8] = '{57, 61, 59, 63, 62, 54, 60, 32};
+      for (int g = 0; g < n_grp - 1; g++) add_point(g, ks[g%8], (ks[g%8] == 63) ? 20 * (g % 3) : 0);
+    end else if (!perf) begin
       // The last MBs of a group are dispatched about 200 to 250 cycles apart: MB 54 is about
       // 2,000 cycles before the group's end, MB 57 to 62 in its last 1,500 cycles, where the
       // next run is chosen; 63 + d is the end of the group and just after it.
@@ -152,6 +167,7 @@ class fv_venc_enc_rt_start_test #(
     for (int c = 0; c < NumBe; c++) begin
       chan_t b = add_chan(c, 1'b0);
       b.desc_n      = 8;
+      b.quantum     = quantum;
       b.vary_idr_id = 1'b1;
       b.model_setup();
       for (int i = 0; i < be_frames; i++) begin
@@ -164,7 +180,7 @@ class fv_venc_enc_rt_start_test #(
       end
     end
     rt               = add_chan(RtCh, 1'b1);
-    rt.desc_n        = 16;
+    rt.desc_n        = 32;
     rt.hold_doorbell = 1'b1;
     rt.model_setup();
     if (add_ipp(
@@ -268,8 +284,12 @@ class fv_venc_enc_rt_start_test #(
                    ));
       end
     end
-    foreach (grp_last[i])
-    if (grp_last[i] < 0) env.fail($sformatf("best-effort group %0d never ended", i));
+    foreach (grp_last[i]) begin
+      if (grp_last[i] < 0) env.fail($sformatf("best-effort group %0d never ended", i));
+      $display("%s: best-effort group %0d: channel %0d, dispatched from %0d to %0d%s", name, i,
+               grp_ch[i], grp_first[i], grp_last[i], (i == 0) ? "" : $sformatf
+               (", %0d cycles after the previous group's end", grp_first[i] - grp_last[i-1]));
+    end
     if (db_cycle.size() != rt.descs.size())
       env.fail($sformatf("%0d real-time doorbells for %0d frames", db_cycle.size(), rt.descs.size()
                ));
