@@ -13,8 +13,11 @@ register file, the command processor (sched), the memory port (mem), source fetc
 rate control (rc) in rtl/top/fv_venc.v, and the MB pipeline (refc, ime, rfn, fme, md, nbr, mc,
 tq, dbf, vlc, nal) in rtl/top/fv_venc_pipe.v. The top-level encoding tests (``fv_venc_enc_*``,
 doc/testplan.rst) code IDR, P and non-reference B frames of one or two channels end to end,
-bit-exact with the reference model and with ffmpeg's decode. Preemption and several channels
-under load are not yet exercised at the top level (doc/testplan.rst, status planned).
+bit-exact with the reference model and with ffmpeg's decode. Several channels under load run in
+``fv_venc_enc_regul_multicam`` and the real-time start tests, and best-effort IDR frames are
+preempted by real-time frames and resumed in ``fv_venc_enc_rt_start_q2_multicam`` (bit-exact);
+the preemption of P and B frames is not yet exercised at the top level (doc/testplan.rst, status
+planned).
 
 Figures of the encoding tests (small frames of at most 128 MBs, so the pipeline never reaches
 its steady state; these are not the requirements' 1280x720 figures, which ``make perf``
@@ -38,7 +41,9 @@ are not per-frame figures there.
   next frame. The memory port passes a report on within a few cycles (sch takes it at once)
   while a frame completes only after its last write response, so the case is not reachable in
   the tests, but the tag is not compared.
-- sched: preemption is tested by the command processor's unit testbench only; retirement and
+- sched: preemption of P and B frames is tested by the command processor's unit testbench only
+  (IDR frames are preempted and resumed at the top level by
+  ``fv_venc_enc_rt_start_q2_multicam``); retirement and
   frame completion run in ``fv_venc_top_*`` and the encoding tests. The belt tops of every
   group-start event are compared with the model's at the top level (``fv_venc_enc_ipb_*``), but
   only with belt offsets (d16) of 0: a nonzero offset needs a previous group of more than 32 MBs
