@@ -618,10 +618,10 @@ The bound checker ``dv/assert/sched/fv_sch_chk.sv`` (bound to fv_sch_cmd by fv_s
 asserts the stream rules of every stream the command processor drives, the frame-parameter
 table rules, the MB command order and flags on each stream, each segment's group-start event
 taken by rfc before the segment's first MB is pushed (events may run ahead), at most one row QP
-request open, the staging slot count, the descriptor client's
-burst shapes and the interrupt records; a run starts only on an idle sequencer, a pre-check
-never starts one, and a completion record is made only for a channel whose slot is full;
-CH_STATUS.BUSY falls only in a cycle where CH_DESC_TAIL changes (a_busy_tail), and CH_CTRL.EN
+request open, the staging slot count, the descriptor client's burst shapes and the interrupt
+records; a run starts only on an idle sequencer, a best-effort run commits only with
+``seq_disp_ok`` (a_be_commit), a pre-check never starts one, and a completion record is made
+only for a channel whose slot is full; CH_STATUS.BUSY falls only in a cycle where CH_DESC_TAIL changes (a_busy_tail), and CH_CTRL.EN
 rises only while BUSY is 0 (a_en_rise_idle, the register file's rule 8). Run so
 far: Verilator -Wall and slang lint of both configurations, the Yosys elaboration check, the
 reset tests of both configurations (``dv/tests.list``), and the top-level descriptor-ring test

@@ -77,6 +77,8 @@ bind fv_sch_cmd fv_sch_chk #(
   .stg_used    (u_seq.sused_q),
   .st_run_valid(st_run_valid),
   .seq_need_run(seq_need_run),
+  .seq_disp_ok (seq_disp_ok),
+  .ft_wr_be    (!ft_wr_data[FV_FTB_CLS_LSB]),
   .st_pc       (u_start.pc_q && st_busy),
   .cpl_push    (dma_st_valid && dma_st_ready),
   .cpl_ch      (dma_st_data[FV_CH_W-1:0]),

@@ -8,7 +8,8 @@
 // POS, the row and frame flags); the group-start event before the first MB command of its
 // segment; at most one row QP request open; staging slots in use never above the slot count;
 // the descriptor client's burst shapes and write-data order; non-empty interrupt records; a
-// run starts only on an idle sequencer, a pre-check never starts one, a completion record
+// run starts only on an idle sequencer, a best-effort run commits only with seq_disp_ok (its
+// first MB dispatched at once), a pre-check never starts one, a completion record
 // is only made for a channel whose descriptor slot is full, and CH_STATUS.BUSY falls only in
 // the cycle CH_DESC_TAIL advances, and CH_CTRL.EN rises only while BUSY is 0.
 // Bound by dv/assert/sched/fv_sch_bind.sv; violations go through fv_chk_log_pkg.
@@ -85,6 +86,8 @@ module fv_sch_chk #(
   stg_used,
   st_run_valid,
   seq_need_run,
+  seq_disp_ok,
+  ft_wr_be,
   st_pc,
   cpl_push,
   cpl_ch,
@@ -180,6 +183,8 @@ module fv_sch_chk #(
   // Frame start engine and completion records
   input logic st_run_valid;  // a run starts
   input logic seq_need_run;  // the sequencer has no run
+  input logic seq_disp_ok;  // a new run's first MB would be dispatched at once
+  input logic ft_wr_be;  // the table write is of a best-effort run
   input logic st_pc;  // the start engine works on a pre-check
   input logic cpl_push;  // a completion record enters the status write-back
   input logic [FV_CH_W-1:0] cpl_ch;  // its channel
@@ -296,6 +301,11 @@ module fv_sch_chk #(
   a_run_idle :
   assert property (st_run_valid |-> seq_need_run)
   else fv_chk_log::report("sch_run_idle", "run started while the sequencer has one");
+  // A best-effort run commits only when its first MB can be dispatched at once: the start
+  // engine samples seq_disp_ok in the cycle before the table write (doc/sched.rst, frame start).
+  a_be_commit :
+  assert property (ft_wr_en && ft_wr_be |-> $past(seq_disp_ok))
+  else fv_chk_log::report("sch_be_commit", "best-effort run committed without dispatch room");
   a_pc_no_start :
   assert property (st_pc |-> !ft_wr_en && !st_run_valid)
   else fv_chk_log::report("sch_pc_no_start", "a pre-check wrote the table or started a run");
