@@ -13,8 +13,11 @@ register file, the command processor (sched), the memory port (mem), source fetc
 rate control (rc) in rtl/top/fv_venc.v, and the MB pipeline (refc, ime, rfn, fme, md, nbr, mc,
 tq, dbf, vlc, nal) in rtl/top/fv_venc_pipe.v. The top-level encoding tests (``fv_venc_enc_*``,
 doc/testplan.rst) code IDR, P and non-reference B frames of one or two channels end to end,
-bit-exact with the reference model and with ffmpeg's decode. Preemption and several channels
-under load are not yet exercised at the top level (doc/testplan.rst, status planned).
+bit-exact with the reference model and with ffmpeg's decode. Several channels under load run in
+``fv_venc_enc_regul_multicam`` and the real-time start tests, and best-effort IDR frames are
+preempted by real-time frames and resumed in ``fv_venc_enc_rt_start_q2_multicam`` (bit-exact);
+the preemption of P and B frames is not yet exercised at the top level (doc/testplan.rst, status
+planned).
 
 Figures of the encoding tests (small frames of at most 128 MBs, so the pipeline never reaches
 its steady state; these are not the requirements' 1280x720 figures, which ``make perf``
@@ -38,7 +41,9 @@ are not per-frame figures there.
   next frame. The memory port passes a report on within a few cycles (sch takes it at once)
   while a frame completes only after its last write response, so the case is not reachable in
   the tests, but the tag is not compared.
-- sched: preemption is tested by the command processor's unit testbench only; retirement and
+- sched: preemption of P and B frames is tested by the command processor's unit testbench only
+  (IDR frames are preempted and resumed at the top level by
+  ``fv_venc_enc_rt_start_q2_multicam``); retirement and
   frame completion run in ``fv_venc_top_*`` and the encoding tests. The belt tops of every
   group-start event are compared with the model's at the top level (``fv_venc_enc_ipb_*``), but
   only with belt offsets (d16) of 0: a nonzero offset needs a previous group of more than 32 MBs
@@ -55,6 +60,20 @@ are not per-frame figures there.
   different L0_Y and L1_Y buffers that hold copies of the decoder's one reference picture are
   deblocked as two pictures, which differs from the decoder's picture where an L0-only block
   meets an L1-only block.
+- sched: a real-time doorbell that reaches the command processor after a best-effort run's
+  commit (its table write, about 12 cycles plus the row QP answer before that run's first MB is
+  dispatched) waits for that run's group, beyond the real-time start bound (doc/sched.rst,
+  real-time start latency); the doorbell points of the real-time start tests have not hit that
+  window. So does a doorbell after a continuing best-effort run's decision: that decision is
+  taken when src takes the group's last MB, and the next group's first MB follows only when src
+  has a free slot again, about one MB later (155 cycles in
+  ``fv_venc_enc_rt_start_q2_multicam``, which fails for it: below, Missed targets). Closing it
+  needs src to report room for two MB commands, or a decision at the next group's first MB.
+- sched: a best-effort run commits only once src has taken the previous run's last MB, and while a
+  real-time channel is enabled a continuing best-effort run issues its group's last MB only then,
+  so at those group boundaries the next group-start event, and with it rfc's belt fill, no longer
+  overlaps the drain of the MB command FIFOs; the cost per boundary has not been measured on its
+  own (without an enabled real-time channel a continuing run does not wait).
 - refc: sensor-node B fills need 192 cycles per column with every tile row in the frame and
   memory streaming at full rate (``fv_rfc_sensor``; 176.7 on average over its B frame), 8 cycles
   under the 200-cycle stage budget; the 180 aimed at is below the 192 beat cycles of the six
@@ -377,10 +396,27 @@ one-row slices, multi-camera):
   so it only prints) passes since md's region reads: 443.8 core cycles per MB (I 307.0, P 580.7),
   739.6 luma reference bytes per MB on the P frame, slice-done latency worst 5,174 cycles (IDR
   frame; P frame worst 1,933).
-- ``make perf`` has no test of the real-time start latency yet. Its regulator measurement
-  ``fv_venc_enc_regul_perf_multicam`` (ten frames on each of four channels, CH_REG_DEPTH 64),
-  run alone through ``dv/tests_perf.list`` (``make perf``'s -O1 build): fullest 10,000-core-cycle
-  windows 100.31%, 101.12%, 102.12% and 101.82% of the budgets (CH_REG_RATE 176, 224, 288, 352).
+- Real-time start latency (``fv_venc_enc_rt_start_perf_multicam``, make perf: four best-effort
+  channels of three 512x64 IDR frames each, one group per frame, quantum 1, reads answered 100
+  AXI cycles after their AR handshake, a 32x32 real-time frame rung at a seeded point of each of
+  the 12 groups: five in the middle, six in the group's last 1,500 cycles, one between groups):
+  T_START at most 310 core cycles after the end of the best-effort group in progress at the
+  doorbell, or after the doorbell when none was (bound 1,500, met; at most 171 with the 256x64
+  frames of ``fv_venc_enc_rt_start_multicam`` in make test). 512x64 is the largest frame that
+  the encoding tests' channel helper holds (128 MBs), not 1280x720.
+- ``fv_venc_enc_rt_start_q2_multicam`` fails (make test; dv/tests.known_fail): four
+  best-effort channels with quantum 2 and two 256x128 IDR frames each (two groups per frame),
+  100-cycle reads, a real-time doorbell in the last MBs of every group but the last. 13 of 15
+  real-time frames start within 154 to 260 cycles of the reference point; the two rung 38 and
+  83 cycles after the end of a frame's first group, when the run had already decided to continue
+  and its next group's first MB was still waiting for src, start 12,834 and 12,824 cycles after
+  their doorbells (bound 1,500; the weakness under sched above), and two points are skipped
+  because those frames were still in flight. Before the continuing run held its group's last MB,
+  eight of its frames missed the bound by about 11,400 cycles.
+- ``make perf``'s regulator measurement ``fv_venc_enc_regul_perf_multicam`` (ten frames on each
+  of four channels, CH_REG_DEPTH 64), run alone through ``dv/tests_perf.list`` (``make perf``'s
+  -O1 build): fullest 10,000-core-cycle windows 100.31%, 101.12%, 102.12% and 101.82% of the
+  budgets (CH_REG_RATE 176, 224, 288, 352).
 - Regulators (``fv_venc_enc_regul_multicam``, make test, two frames on each of four channels,
   CH_REG_DEPTH 64): the fullest 10,000-core-cycle window of each channel held 100.31%, 101.12%,
   101.83% and 101.35% of its budget (CH_REG_RATE 176, 224, 288, 352), within the requirements'

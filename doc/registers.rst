@@ -225,7 +225,8 @@ Abort sequence
    ``CH_CTRL.EN`` and ring the doorbell.
 
 Writing ``CH_ABORT`` while nothing of the channel is in flight clears ``CH_CTRL.EN`` and raises
-``ABORT_DONE`` after the crossing. Other channels run on untouched throughout.
+``ABORT_DONE`` after the crossing. NEED_IDR is unchanged; setting CH_CTRL.EN sets it. Other
+channels run on untouched throughout.
 
 The abort also ends a slice of the channel that waits for bitstream ring space inside the packer
 (a slice larger than its ring, doc/formats.rst, bitstream ring): the slice is dropped, the

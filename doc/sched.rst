@@ -281,8 +281,19 @@ Frame start and descriptor checks (fv_sch_start)
 
 When the MB sequencer has no run and a tag is free, the engine takes the arbiter's choice (the
 earliest-deadline real-time candidate, else the best-effort one) if that channel is still a
-candidate. It reads the first 96 bytes of the slot (six beats at 128 bits) into registers, then
-checks in two registered stages:
+candidate. A best-effort choice is not taken while a real-time frame waits that the arbiter does
+not offer yet (``st_wait_rt`` below: its descriptor fetch is open, or its candidate is still in
+the comparator tree). A checked best-effort start commits (writes the table entry) only when the
+run's first MB would be dispatched at once: every MB command issued so far has been taken by src
+(the header register and the src FIFO are empty), the rfc and nbr FIFOs have room and src takes
+a command (``seq_disp_ok``, registered). Until then it waits, and it is given up when a
+real-time frame has started to wait or the channel is no longer a candidate. A real-time start
+commits at once, as it is never given up: its MBs queue behind those of the previous run. The
+round-robin grant is taken only when a best-effort choice commits (table write or immediate
+completion), so a start given up keeps its turn. So a best-effort run is committed shortly
+before its first MB is dispatched, and a real-time frame whose doorbell comes before that commit
+starts before it (Real-time start latency, below). The engine reads the first 96 bytes of the
+slot (six beats at 128 bits) into registers, then checks in two registered stages:
 
 1. W_mb and H_mb (CROP_W and CROP_H rounded up to 16), CROP_X + CROP_W, DEADLINE - TICK, the
    effective slice height (CTRL.SLICE_H, or CH_STREAM.SLICE_H for code 3), the descriptor's
@@ -292,7 +303,7 @@ checks in two registered stages:
    ALPHA or BETA outside -6 .. +6, QP_OVR with QP above 51, whole-frame slices on a
    best-effort channel, CROP_W or CROP_H zero or odd, CROP_X or CROP_Y odd, 16 W_mb above
    CFG_MAX_WIDTH or 16 H_mb above CFG_MAX_HEIGHT, Y_STRIDE or C_STRIDE not a multiple of 16,
-   Y_STRIDE below CROP_X + CROP_W, and on a non-IDR frame while the channel has a sequence,
+   Y_STRIDE below CROP_X + CROP_W, and on a non-IDR frame while CH_STATUS.NEED_IDR is 0,
    W_mb or H_mb different from the last IDR frame's; else ``NEED_IDR`` for a non-IDR frame while
    CH_STATUS.NEED_IDR is 1; else ``SKIPPED_LATE`` for a B frame of a real-time channel with
    CH_DL_POLICY.LATE_SKIP = 1 whose deadline has passed (DEADLINE - TICK negative); else OK.
@@ -318,9 +329,15 @@ descriptors of the other candidates (lowest channel first, no tag, no table writ
 descriptor completes at once as above; a passing one is marked and is not pre-checked again
 while it stays in its slot. A marked descriptor starts when the arbiter chooses it, and is
 checked again then (the late-skip test depends on the time). So a bad descriptor never waits
-for another channel's frame. Only a descriptor that has passed a pre-check (or a preempted
-frame) counts as waiting for the sequencer's run-end decision (below), so a failing descriptor
-never preempts a best-effort run.
+for another channel's frame.
+
+Waiting frames (``st_wait_rt``, ``st_wait_be``, registered), for the choice above and the
+sequencer's run-end decision (below). A real-time channel waits from its doorbell: its
+descriptor fetch is open (``dma_fetch_open``: the tail descriptor is needed or its read is in
+flight) or its fetched descriptor makes it a new-frame candidate, pre-checked or not. A
+best-effort frame waits only with a descriptor that has passed a pre-check, or as a preempted
+frame, so a failing best-effort descriptor never preempts a best-effort run; a failing
+real-time descriptor may end a best-effort run at a group boundary, which then resumes.
 
 CH_CTRL.EN rising sets NEED_IDR and frame_num 0. A frame ending with any error code, and any
 immediate completion other than SKIPPED_LATE, sets NEED_IDR.
@@ -372,9 +389,13 @@ Slices: one row (every row starts a slice), one group (row 0 of every group) or 
 0 of the frame). SLC_LAST marks the last MB of the slice in coding order.
 
 Run end. A run ends after the frame's last MB. A best-effort run also ends after the last MB
-of a group when a real-time frame waits (its descriptor has passed a pre-check), or when its
+of a group when a real-time frame waits (``st_wait_rt``, from its doorbell), or when its
 groups in this run reach the quantum and another best-effort frame waits (a pre-checked
-descriptor or a preempted frame): the frame is then *preempted*
+descriptor or a preempted frame). The decision is taken when the group's last MB is issued
+into the header register. While a real-time channel is enabled (CH_CTRL.EN and CH_CLASS
+real-time), a best-effort run that would continue holds its group's last MB until
+``seq_disp_ok`` (every MB before it taken by src, src taking commands), so that the decision is
+taken where that MB is dispatched. When the run ends before the frame does, the frame is *preempted*
 (CH_STATUS.PREEMPTED), its next group row and position are kept per channel, and it becomes a
 candidate for resumption. Real-time runs are never preempted. An aborted run (``sch_abort`` of
 its tag) ends at the last MB of its current group (the group whose slots are assigned; an
@@ -484,8 +505,39 @@ every tile write's response and nbr every colocated write's response. So a P or 
 references are earlier frames of its channel, starts only after every write of its reference
 frames has its response, and a B frame reads colocated data only after those writes are
 acknowledged (doc/architecture.rst, ordering rules). Frames of different channels overlap in the
-pipeline: the sequencer starts the next run as soon as it has issued the last MB of the previous
-one.
+pipeline: a best-effort run commits once src has taken the previous run's last MB and can take
+the next one, a real-time run at once, while the MBs of the previous run are still in the
+pipeline.
+
+Real-time start latency
+-----------------------
+
+T_START of a frame is the dispatch of its first MB: the cycle src takes its MB command. A
+best-effort group is in progress from the dispatch of its first MB to the dispatch of its last
+MB; its end is the dispatch of its last MB. At multi-camera the four one-row slices of a group
+are coded together and end with the group. Rule: a real-time frame whose doorbell reaches the
+command processor (its CH_DESC_HEAD copy changes) while a best-effort group is in progress, or
+while none is and no best-effort run has been committed, starts before any further best-effort
+group. The best-effort run ends at the group in progress, for its quantum or because the
+real-time frame already waits when the group's last MB is issued (for a run that would continue,
+that is where the MB is dispatched: run end, above); a best-effort start not yet committed is given up; and the
+real-time run starts once the sequencer has issued that last MB and the real-time descriptor has
+been fetched and checked. Its first MB then follows the group's last MB to src, or, when no
+group is in progress, is dispatched after its descriptor fetch (one read on client desc: 100
+AXI cycles of read latency and the crossings), the start engine's latency, the group-start
+event and the row QP answer. That is well within 1,500 cycles of the end of the best-effort
+group in progress at the doorbell, or of the doorbell when none is in progress.
+
+Exceptions, listed in doc/known-issues.rst: a doorbell that reaches the command processor after
+a best-effort run's commit (about 12 cycles plus the row QP answer before that run's first MB is
+dispatched) waits for that run's group; and one after a continuing best-effort run's decision,
+which is taken when src takes the group's last MB, waits for the next group, whose first MB
+follows when src has a free slot again (about one MB later): for that interval no best-effort
+group is in progress, and the bound is missed. The top-level tests
+``fv_venc_enc_rt_start_multicam`` (quantum 1, one-group frames) and
+``fv_venc_enc_rt_start_q2_multicam`` (quantum 2, two-group frames) check the bound with four
+best-effort channels and 100-cycle reads; ``make perf`` measures it
+(``fv_venc_enc_rt_start_perf_multicam``).
 
 Context state
 -------------
@@ -541,6 +593,8 @@ Latencies (core cycles)
 * doorbell (HEAD copy changed) to the descriptor read request: 1 (the AR register);
 * last descriptor beat to slot full: 1; slot full to the start engine's choice: up to 5 (the
   arbiter's candidate registers and comparator tree);
+* src taking the last MB of a run, with room in src and the other FIFOs, to the table write of
+  a checked best-effort start waiting for it: 2 (``seq_disp_ok`` register, then the commit);
 * choice to table write: 1 + beats read (6 at 128 bits, 12 at 64 bits) + 4; the entry's valid
   bit rises two cycles after the write, in the cycle of the run start;
 * run start to the first group-start event: about 5 (slot wait, belt top steps); to the first
@@ -550,18 +604,24 @@ Latencies (core cycles)
   response to TAIL 1, to the interrupt record about 3 more;
 * last done report of a frame's last run to its status write request: about 6.
 
-These figures come from the RTL structure; none is measured by a test yet.
+These figures come from the RTL structure. Measured at the top level
+(``fv_venc_enc_rt_start_multicam``, 100-cycle reads, TIMER_PRESCALE 0): a real-time frame rung
+with no best-effort group in progress is dispatched 171 cycles after its CH_DESC_HEAD write
+completes on APB, and one rung during a group 155 to 170 cycles after src has taken the group's
+last MB (154 to 260 in ``fv_venc_enc_rt_start_q2_multicam``; 196 to 310 with the 512x64 frames
+of ``fv_venc_enc_rt_start_perf_multicam``).
 
 Verification
 ------------
 
 The bound checker ``dv/assert/sched/fv_sch_chk.sv`` (bound to fv_sch_cmd by fv_sch_bind.sv)
 asserts the stream rules of every stream the command processor drives, the frame-parameter
-table rules, the MB command order and flags on each stream, the group-start event before its
-segment's MBs, at most one row QP request open, the staging slot count, the descriptor client's
-burst shapes and the interrupt records; a run starts only on an idle sequencer, a pre-check
-never starts one, and a completion record is made only for a channel whose slot is full;
-CH_STATUS.BUSY falls only in a cycle where CH_DESC_TAIL changes (a_busy_tail), and CH_CTRL.EN
+table rules, the MB command order and flags on each stream, each segment's group-start event
+taken by rfc before the segment's first MB is pushed (events may run ahead), at most one row QP
+request open, the staging slot count, the descriptor client's burst shapes and the interrupt
+records; a run starts only on an idle sequencer, a best-effort run commits only with
+``seq_disp_ok`` (a_be_commit), a pre-check never starts one, and a completion record is made
+only for a channel whose slot is full; CH_STATUS.BUSY falls only in a cycle where CH_DESC_TAIL changes (a_busy_tail), and CH_CTRL.EN
 rises only while BUSY is 0 (a_en_rise_idle, the register file's rule 8). Run so
 far: Verilator -Wall and slang lint of both configurations, the Yosys elaboration check, the
 reset tests of both configurations (``dv/tests.list``), and the top-level descriptor-ring test

@@ -12,7 +12,8 @@
 // are then accepted. With lockstep set the doorbell hands the frames to hardware one at a time,
 // each after the previous one has completed, so that a test can change the memory model's error
 // windows between frames (hooks before_submit, frame_done and published, empty here). With
-// hold_doorbell set the test rings the doorbell itself (ring_held_doorbell).
+// hold_doorbell set submit() rings no doorbell: the test rings it for every frame
+// (ring_held_doorbell) or hands the frames over one doorbell each (ring_next).
 class fv_venc_enc_chan #(
   int DATA_W     = 128,
   int ADDR_W     = 40,
@@ -67,6 +68,7 @@ class fv_venc_enc_chan #(
   int reg_rate;  // CH_REG_RATE (0: regulator off)
   int reg_depth;  // CH_REG_DEPTH, written before CH_REG_RATE when not negative
   int desc_n;  // CH_DESC_SIZE
+  int quantum;  // CH_WRR_WEIGHT.QUANTUM
   int slot_cnt;  // CH_STG_SLOT_CNT
   int slot_size;  // CH_STG_SLOT_SIZE, bytes
   int bs_size;  // CH_BS_SIZE, bytes
@@ -96,7 +98,8 @@ class fv_venc_enc_chan #(
   bit vary_idr_id;  // IDR_PIC_ID differs between IDR frames (consecutive IDRs in the stream)
   int n_sub;  // frames handed to hardware by the doorbell
   int n_first;  // without lockstep: frames of the first doorbell (0: all)
-  bit hold_doorbell;  // submit() places the descriptors and leaves the doorbell to the test
+  bit hold_doorbell;  // submit() rings no doorbell: the test hands each frame over (ring_next)
+  longint ring_cycle[$];  // core cycle at which each ring_next doorbell write completed
   bit abort_wait;  // CH_ABORT written, ABORT_DONE not yet serviced
   bit enable_next;  // CH_CTRL.EN to be set again before the next doorbell (after an abort)
   int n_abort_done;
@@ -150,6 +153,7 @@ class fv_venc_enc_chan #(
     gain          = 0;
     qos           = 4'($urandom);
     desc_n        = 8;
+    quantum       = 1;
     slot_cnt      = 8;
     slot_size     = 0;
     bs_size       = 64 * 1024;
@@ -545,7 +549,7 @@ class fv_venc_enc_chan #(
                "%s: %0d frames do not fit a ring of %0d descriptors", tag(), descs.size(), desc_n));
     env.wr_ok(ca("CH_CLASS"), 32'(is_rt), "setup: class");
     env.wr_ok(ca("CH_DL_POLICY"), 32'd0, "setup: late frames coded");
-    env.wr_ok(ca("CH_WRR_WEIGHT"), 32'd1, "setup: WRR quantum");
+    env.wr_ok(ca("CH_WRR_WEIGHT"), unsigned'(quantum), "setup: WRR quantum");
     env.wr_ok(ca("CH_QOS"), 32'(qos), "setup: QoS");
     a = 40'(region + OfsDesc);
     env.wr_ok(ca("CH_DESC_BASE_LO"), a[31:0], "setup: descriptor ring");
@@ -602,8 +606,8 @@ class fv_venc_enc_chan #(
       end
       desc_idx.push_back(k);
     end
-    if (hold_doorbell) return;
     doorbell_cycle = env.vif.core_cycle;
+    if (hold_doorbell) return;
     if (lockstep) begin
       next_submit();
       return;
@@ -637,6 +641,18 @@ class fv_venc_enc_chan #(
       enable_next = 1'b0;
     end
     env.wr_ok(ca("CH_DESC_HEAD"), unsigned'((desc_idx[n_sub] + 1) % desc_n), "doorbell, one frame");
+    n_sub++;
+  endtask
+
+  // The next frame to hardware by one doorbell write (tests that set hold_doorbell); the core
+  // cycle at the end of the APB write is recorded.
+  task automatic ring_next();
+    if (n_sub >= descs.size()) begin
+      env.fail($sformatf("%s: doorbell with no frame left to hand over", tag()));
+      return;
+    end
+    env.wr_ok(ca("CH_DESC_HEAD"), unsigned'((desc_idx[n_sub] + 1) % desc_n), "doorbell, one frame");
+    ring_cycle.push_back(env.vif.core_cycle);
     n_sub++;
   endtask
 

@@ -8,7 +8,8 @@
 // POS, the row and frame flags); the group-start event before the first MB command of its
 // segment; at most one row QP request open; staging slots in use never above the slot count;
 // the descriptor client's burst shapes and write-data order; non-empty interrupt records; a
-// run starts only on an idle sequencer, a pre-check never starts one, a completion record
+// run starts only on an idle sequencer, a best-effort run commits only with seq_disp_ok (its
+// first MB dispatched at once), a pre-check never starts one, a completion record
 // is only made for a channel whose descriptor slot is full, and CH_STATUS.BUSY falls only in
 // the cycle CH_DESC_TAIL advances, and CH_CTRL.EN rises only while BUSY is 0.
 // Bound by dv/assert/sched/fv_sch_bind.sv; violations go through fv_chk_log_pkg.
@@ -80,12 +81,13 @@ module fv_sch_chk #(
   ev_cause,
   seq_hpush,
   seq_hdata,
-  seq_gv,
   seq_segmode,
   stg_cnt,
   stg_used,
   st_run_valid,
   seq_need_run,
+  seq_disp_ok,
+  ft_wr_be,
   st_pc,
   cpl_push,
   cpl_ch,
@@ -175,13 +177,14 @@ module fv_sch_chk #(
   // Sequencer internals
   input logic seq_hpush;  // MB header enters the three FIFOs
   input logic [FV_MBH_W-1:0] seq_hdata;
-  input logic seq_gv;  // group event not yet taken by rfc
   input logic seq_segmode;  // 1: rows in turn (a segment is a row)
   input logic [NUM_CH*5-1:0] stg_cnt;  // CH_STG_SLOT_CNT per channel
   input logic [NUM_CH*5-1:0] stg_used;  // slots in use per channel
   // Frame start engine and completion records
   input logic st_run_valid;  // a run starts
   input logic seq_need_run;  // the sequencer has no run
+  input logic seq_disp_ok;  // a new run's first MB would be dispatched at once
+  input logic ft_wr_be;  // the table write is of a best-effort run
   input logic st_pc;  // the start engine works on a pre-check
   input logic cpl_push;  // a completion record enters the status write-back
   input logic [FV_CH_W-1:0] cpl_ch;  // its channel
@@ -298,6 +301,11 @@ module fv_sch_chk #(
   a_run_idle :
   assert property (st_run_valid |-> seq_need_run)
   else fv_chk_log::report("sch_run_idle", "run started while the sequencer has one");
+  // A best-effort run commits only when its first MB can be dispatched at once: the start
+  // engine samples seq_disp_ok in the cycle before the table write (doc/sched.rst, frame start).
+  a_be_commit :
+  assert property (ft_wr_en && ft_wr_be |-> $past(seq_disp_ok))
+  else fv_chk_log::report("sch_be_commit", "best-effort run committed without dispatch room");
   a_pc_no_start :
   assert property (st_pc |-> !ft_wr_en && !st_run_valid)
   else fv_chk_log::report("sch_pc_no_start", "a pre-check wrote the table or started a run");
@@ -382,10 +390,27 @@ module fv_sch_chk #(
   end
 
   // ---- Group-start event before the segment's first MB command -----------------------------
+  // Events and segments correspond one to one in order (every segment has a first MB, and a run
+  // ends only at a group's last MB), and the events may run ahead of the MB commands: the n-th
+  // segment's first MB may be pushed only once n events have been taken by rfc in earlier
+  // cycles. The counters differ by less than 128, so their 8-bit difference is exact.
+  logic [7:0] grp_ev_n;  // group-start events taken by rfc
+  logic [7:0] grp_seg_n;  // segments whose first MB has been pushed
+  logic       grp_seg_first;
+  assign grp_seg_first = seq_hpush && seq_hdata[FV_MBH_FLG_LSB + FV_MBF_ROW_FIRST] &&
+      (seq_segmode || seq_hdata[FV_MBH_FLG_LSB + FV_MBF_GRP_FIRST]);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grp_ev_n  <= '0;
+      grp_seg_n <= '0;
+    end else begin
+      grp_ev_n  <= grp_ev_n + 8'(grp_valid && grp_ready);
+      grp_seg_n <= grp_seg_n + 8'(grp_seg_first);
+    end
+  end
   a_grp_first :
-  assert property (seq_hpush && seq_hdata[FV_MBH_FLG_LSB + FV_MBF_ROW_FIRST] &&
-                   (seq_segmode || seq_hdata[FV_MBH_FLG_LSB + FV_MBF_GRP_FIRST]) |-> !seq_gv)
-  else fv_chk_log::report("sch_grp_first", "MB command before its group-start event");
+  assert property (grp_seg_first |-> $signed(grp_ev_n - grp_seg_n) > 8'sd0)
+  else fv_chk_log::report("sch_grp_first", "MB command before its segment's group-start event");
 
   // ---- Row QP: one request open at a time, one answer per request --------------------------
   logic [1:0] rq_open;
