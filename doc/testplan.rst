@@ -661,6 +661,8 @@ expected values come from sw/regs/fv_venc_regs.csv.
        CFG_MAX_WR_OUT writes outstanding at dbf's client port (counted, printed, at least one);
        FSTAT ABORTED, ABORT_DONE, restart with an IDR frame; channel 0 bit-exact throughout
      - ``fv_venc_enc_abort_recw_sensor``
+     - top
+     - registered
    * - A slice larger than its bitstream ring (512 bytes, one-row slices of 48x32 noise at QP 0)
        ended by CH_ABORT while another channel waits behind it, WR_PTR = RD_PTR not 0
      - BUSY and RING_STALL before the abort; ABORT_DONE within the T_AD bound of the abort
@@ -668,7 +670,7 @@ expected values come from sw/regs/fv_venc_regs.csv.
        channel's four frames, then an IDR frame of the channel at the old WR_PTR, bit-exact and
        decoded by ffmpeg; no ABORT_DONE: CTRL.SOFT_RST must complete
      - ``fv_venc_enc_big_slice_multicam``, ``fv_venc_enc_big_slice_sensor``
-     - cmd
+     - top
      - registered
    * - CH_ABORT, or a bus error of the frame's RECW, COLW or STGW writes, swept over 0 to 60 core
        cycles across a slice's last ring write responses and its slice-table record write (24
@@ -679,7 +681,8 @@ expected values come from sw/regs/fv_venc_regs.csv.
        sch_abort rose; frames that hit the window (sch_abort after the last ring response,
        record never on AXI) counted, and a sweep without one fails
      - ``fv_venc_enc_stab_abort_multicam``, ``fv_venc_enc_stab_bus_error_multicam``
-     - cmd
+     - top
+     - registered
    * - Group-start events running ahead of the MB commands (sensor-node, rows in turn)
      - a best-effort channel of 16x80 frames (one MB per row) and a real-time channel of 32x48
        frames, doorbells back to back (BE I, RT I, BE P, RT P, ...); the checker rule
