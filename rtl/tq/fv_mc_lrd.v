@@ -7,8 +7,8 @@
 //   its 13 footprint rows (13 pixels each) to fv_mc_lflt, one row per cycle, jobs back to back.
 //   After the MB's last response (intra MBs: at once) it sends the lease release. The first
 //   job of an MB streams only with lr_wr_ok (an output half may be written) and claims it.
-// Latency: a job's first footprint row is on lr_row_* four cycles after its last response
-//   (stages R decide, A read, D select, O out); rows follow one per cycle.
+// Latency: a job's first footprint row is on lr_row_* five cycles after its last response
+//   (response register, stages R decide, A read, D select, O out); rows follow one per cycle.
 // Handshakes: lr_mb valid/ready (ready pulses when the MB is finished: record read in place);
 //   mc_rfc_brd valid/ready with responses accepted without back-pressure; mc_rfc_rel event;
 //   lr_start pulses when an inter MB starts, lr_claim when its first job streams.
@@ -234,7 +234,7 @@ module fv_mc_lrd #(
 
   // Streamer side events used by the issue counters
   wire st_job_end;  // a job's last row leaves the buffer
-  wire rb_resp = mc_rfc_brd_rvalid;
+  wire rb_resp;  // a response is in the response register
 
   // Next state
   reg [1:0] is_st_nxt;
@@ -360,6 +360,34 @@ module fv_mc_lrd #(
   );
 
   // ---------------------------------------------------------------------------------------
+  // Response register: the belt response is registered at the input, so that the response
+  // strobe from rfc loads only these flip-flops and the data enables (no RAM macro pin, no
+  // counter logic); everything below works on the registered response, one cycle later.
+  // rb_v_q feeds the counters; rb_wen_n_q, a copy held inverted (so that synthesis keeps it
+  // apart from rb_v_q), is the RAMs' write enable, whose net reaches every RAM macro.
+  // ---------------------------------------------------------------------------------------
+  reg                rb_v_q;  // response register full
+  reg                rb_wen_n_q;  // inverted copy of rb_v_q: RAM write enable
+  reg [FV_BRD_W-1:0] rb_data_q;  // response block
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rb_v_q     <= 1'b0;
+      rb_wen_n_q <= 1'b1;
+    end else begin
+      rb_v_q     <= mc_rfc_brd_rvalid;
+      rb_wen_n_q <= !mc_rfc_brd_rvalid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mc_rfc_brd_rvalid) rb_data_q <= mc_rfc_brd_rdata;
+  end
+
+  assign rb_resp = rb_v_q;
+  wire              rb_wen = !rb_wen_n_q;  // equals rb_v_q
+
+  // ---------------------------------------------------------------------------------------
   // Response buffer: one RAM per 8-pixel column group at 8x8 reads, word slot * NSX + row
   // ---------------------------------------------------------------------------------------
   reg  [  RD_W-1:0] rb_idx_q;  // response index within the job
@@ -457,7 +485,7 @@ module fv_mc_lrd #(
   // Stage A: the read decided in stage R, registered; sa_v_q is the RAMs' read enable and the
   // enable of stage D, straight from a flip-flop. The RAM reads at the end of stage A; the slot
   // read stays allocated until that edge (is_jobs_q frees it at the same edge, and its next
-  // response is written at least two cycles later).
+  // response is written at least three cycles later).
   reg             sa_v_q;  // stage valid: RAM read enable
   reg [RB_AW-1:0] sa_raddr_q;  // RAM read address
   reg [      3:0] sa_wrow_q;
@@ -491,9 +519,9 @@ module fv_mc_lrd #(
         .ADDR_W(RB_AW)
       ) u_ram (
         .clk    (clk),
-        .wr_en  (rb_resp && (rb_wsx == gx[NSX_W-1:0])),
+        .wr_en  (rb_wen && (rb_wsx == gx[NSX_W-1:0])),
         .wr_addr(rb_waddr),
-        .wr_data(mc_rfc_brd_rdata),
+        .wr_data(rb_data_q),
         .rd_en  (sa_v_q),
         .rd_addr(sa_raddr_q),
         .rd_data(rb_rdata[gx*FV_BRD_W +: FV_BRD_W])

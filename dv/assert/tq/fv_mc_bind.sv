@@ -29,7 +29,7 @@ bind fv_mc fv_mc_chk #(
   .brd_ready      (mc_rfc_brd_ready),
   .brd_data       (mc_rfc_brd_data),
   .brd_rvalid     (mc_rfc_brd_rvalid),
-  .brd_out        (u_lrd.is_out_q),
+  .brd_out        (u_lrd.is_out_q - {3'd0, u_lrd.rb_v_q}),
   .rel_valid      (mc_rfc_rel_valid),
   .ar_valid       (cfetch_mem_ar_valid),
   .ar_ready       (cfetch_mem_ar_ready),
