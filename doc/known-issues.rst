@@ -340,6 +340,23 @@ and removal checks of the unbuffered reset nets wait for the layout flow, syn/st
   to mem_port +576.3 ps. Every crossing constraint found its registers (the Gray pointers and
   their shared most significant bits, the FIFO data arrays, the handshake toggles and
   payloads), and no path between two domains runs outside the crossing cells.
+- ``make synth``, multi-camera, every unit synthesized (20 December, before the response
+  register at the input of mc's luma read unit): core_clk -204.0 ps, 12 violating endpoints, all
+  from rfc to mc: the valid of mc's block-read port (``u_rfc/u_bank.s6_v_q[2]``) drove the
+  write enables of the 45 response-buffer RAM macros and mc's response counters straight from
+  the port, through rfc's driver of the port (sized by rfc's run for no load: 1,454 ps). With
+  the response register, fv_mc was synthesized again by ``make synth SYNTH_TOP=fv_mc
+  SYNTH_F=rtl/tq/mc.f SYNTH_SDC=syn/fv_unit.sdc`` (its default parameters equal the
+  instance's; +423.3 ps on its own, 88,074 cells and 14,359 flip-flops against 81,167 and
+  12,309) and its netlist put in place of mc's in that run's folder; the assembled design was
+  timed again by the OpenSTA and summary steps of syn/fv_synth.py over the other units'
+  netlists of that run, which were not synthesized again (a run's stamp covers every source of
+  the configuration, so the script would have run all 17 again): core_clk +61.9 ps (inside tq,
+  as on its own), axi_aclk +1,526.2 ps, PCLK +6,545.4 ps, no violating endpoint among the worst
+  2,000 of each path group. By OpenSTA on the same design, the worst path through each
+  block-read response strobe: mc's +1,653.0 ps (to the response register's block enables), its
+  block data +1,827.2 ps, md's +1,446.1 ps and rfn's +1,046.6 ps (md and rfn take the response
+  straight from the port as before; their netlists are those of the full run).
 - ``make synth``, sensor-node configuration: not run; the multi-camera unit runs took the two
   synthesis slots of the machine until the end of the work period.
 - The crossing check of ``make synth`` classifies a path between two clocks as covered by the

@@ -29,7 +29,7 @@ Modules
      - stage top: observes md's header stream, three record queues, output-half claims,
        header to tq, write-port multiplexer
    * - ``fv_mc_lrd``
-     - rfc latency, then 4 cycles from a job's last response to its first row
+     - rfc latency, then 5 cycles from a job's last response to its first row
      - luma block reads per job, response buffer, footprint row streaming, lease release
    * - ``fv_mc_lflt``
      - 10 cycles per row
@@ -192,23 +192,33 @@ earlier responses are in by then); doc/interfaces.rst asks for the release "when
 starts", and the earlier release is equivalent because no read of the MB follows md's header.
 Releases are therefore in coding order, one per MB of a P or B frame.
 
+Response register: a block-read response (``mc_rfc_brd_rvalid`` and the block) enters a register
+at ``fv_mc_lrd``'s input before anything else uses it, so the strobe from rfc loads only the
+register's two valid flip-flops and the load enables of its block, not the write enables of the
+RAM macros or the counter logic (rfc's driver of the port is sized by synthesis of rfc alone,
+for no load outside it). The counters (responses of the job, outstanding reads, complete jobs,
+write slot) count the registered responses; the RAM write enable is a copy of the register's
+valid held inverted, so that synthesis keeps it apart from the valid that feeds the counters.
+
 Response buffer: NSX = 16 / FV_RD_BLK ``fv_ram_1r1w`` of FV_BRD_W bits, one per 8-pixel column
 group of the area, word slot NSX + sy (4 or 8 words). Responses come in request order without
-back-pressure; response i of a job goes to RAM i mod NSX. The streamer takes a job when all its
-responses are in, reads the rows of footprint row k = 0..12 one row per cycle (the RAM output
-holds the block between reads), selects block row (oy + k) mod FV_RD_BLK, joins the column
-groups to 16 pixels and shifts by ox to the 13 footprint pixels. Jobs stream back to back.
+back-pressure and are written one cycle after they arrive (from the response register); response
+i of a job goes to RAM i mod NSX. The streamer takes a job when all its responses are in, reads
+the rows of footprint row k = 0..12 one row per cycle (the RAM output holds the block between
+reads), selects block row (oy + k) mod FV_RD_BLK, joins the column groups to 16 pixels and
+shifts by ox to the 13 footprint pixels. Jobs stream back to back.
 
 Streamer stages: R decides the read of row k (a job starts from the descriptor FIFO, the count
 of complete jobs and ``lr_wr_ok``) and registers it; A reads the RAMs with read enable (the
 valid of A, also the enable of D) and address straight from flip-flops, so the enable net that
 reaches every RAM macro carries no logic; D selects and aligns; O is the register on
-``lr_row_*``. A job's first row is on ``lr_row_*`` four cycles after its last response at the
-earliest. A slot is freed (``is_jobs_q``) at the edge of its last read, and the next response
-into it comes at least two cycles later (a new job's request, then the rfc latency), so no read
-meets a write of the same word. The write address comes from its own register, a copy of the
-write slot counter held inverted (so that synthesis keeps it apart from the counter), so the
-counter's increment does not see the load of the address net either.
+``lr_row_*``. A job's first row is on ``lr_row_*`` five cycles after its last response at the
+earliest (response register, R, A, D, O). A slot is freed (``is_jobs_q``) at the edge of its
+last read, and the next response into it is written at least three cycles later (a new job's
+request, the rfc latency, the response register), so no read meets a write of the same word. The
+write address comes from its own register, a copy of the write slot counter held inverted (so
+that synthesis keeps it apart from the counter), so the counter's increment does not see the
+load of the address net either.
 
 Luma datapath
 -------------
@@ -357,15 +367,17 @@ Cycles per MB
 
 Per MB, with J luma jobs (4 for one list, 8 for Bi in every quadrant) and R chroma regions:
 
-- luma: J x (1 + NRD) issue cycles (NRD = 1 / 4) and J x 13 streaming cycles, first row 4
+- luma: J x (1 + NRD) issue cycles (NRD = 1 / 4) and J x 13 streaming cycles, first row 5
   cycles after the job's last response, which follows its request by the rfc latency (7 cycles
-  when granted at once), last word 10 cycles after the last row; lease release after the last
-  response;
+  when granted at once), last word 10 cycles after the last row; lease release 3 cycles after
+  the last response at the earliest (response register, outstanding count, release register);
 - chroma fetch: R x 5 planning cycles plus one cycle per burst, then the memory latency;
 - chroma: 3 setup cycles, then J x 5 row cycles, about 6 cycles of drain, 8 write cycles.
 
 Measured in the smoke bench described below (stand-in for tq that takes 106 cycles per MB,
-CFETCH latency 100 cycles, belt latency 7 cycles, no back-pressure), steady state over 50 MBs:
+CFETCH latency 100 cycles, belt latency 7 cycles, no back-pressure), steady state over 50 MBs,
+on the design without the response register (one cycle less from a job's last response to its
+first row; the unit tests' figures under Verification status are of the current design):
 
 ============================== ============== ==============
 MB stream                      multi-camera   sensor-node
@@ -415,27 +427,30 @@ taken, response beats only while beats are owed (nine per request).
 Verification status
 -------------------
 
-Run: Verilator -Wall with lint/verilator_waivers.vlt and slang with lint/slang.flags on fv_mc
-in both configurations (clean); the Yosys elaboration check of syn/elab.tcl on fv_mc in both
-configurations (passes); a smoke bench outside the project (random P and B MBs on a 5 x 4 MB
-frame with MVs reaching outside the picture, belt and memory models with random latency and
-back-pressure, a tq stand-in, 80 md chroma reads per run checked against the clamped
-reference samples, expected predictions from the reference model's
+Run: Verilator -Wall with lint/verilator_waivers.vlt and slang with lint/slang.flags on fv_mc in
+both configurations (clean); the Yosys elaboration check of syn/elab.tcl on fv_mc in both
+configurations (passes); on the design without the response register, a smoke bench outside the
+project (random P and B MBs on a 5 x 4 MB frame with MVs reaching outside the picture, belt and
+memory models with random latency and back-pressure, a tq stand-in, 80 md chroma reads per run
+checked against the clamped reference samples, expected predictions from the reference model's
 ``mc_partition`` of dv/model, the mc and common-cell checkers bound, 40 seeds per configuration
 with a random initial state, every prediction byte equal). ORFS synthesis of fv_mc alone
 (multi-camera configuration, ``make synth SYNTH_TOP=fv_mc SYNTH_F=rtl/tq/mc.f
 SYNTH_SDC=syn/fv_unit.sdc``), timed by OpenSTA at the slow corner before placement: worst setup
-slack +423.3 ps at the 2 ns clock, on the write address of the luma response buffer (an
-unbuffered 225 fF net from its register to the RAM macros). The unit tests ``fv_mc_multicam``
-and ``fv_mc_sensor`` (dv/unit/mc, in ``make test``), written from this page, doc/tq.rst and
-doc/interfaces.rst: md header streams of every MB kind, partition type and direction mix with
-intra and I-frame MBs interleaved, belt and CFETCH responders (SLVERR and DECERR bursts used as
-returned), md chroma reads, a tq consumer with delayed releases, reset under traffic; every
-prediction word against the model's ``mc_partition``, lease releases, read rules, all 16 luma
-and 64 chroma fractions and all four picture edges covered. With tq at 106 cycles, CFETCH
-latency 100 and belt latency 7 they measure 130.9 and 160.6 cycles per MB multi-camera, 142.1
-and 193.8 sensor-node (P 16x16, B Bi with four MVs). Not exercised: FV_MRSP_DROP responses and
-belt latency beyond 8. Not run: the layout flow, coverage.
+slack +423.3 ps at the 2 ns clock, on the write address and the write enable of the luma
+response buffer (unbuffered 225 fF nets from their registers to the RAM macros); 88,074 cells
+and 14,359 flip-flops, of them 2,050 in the response register. Timed in the assembled
+multi-camera design (doc/known-issues.rst, timing), the path from rfc's response strobe into mc
+has +1,653.0 ps. The unit tests ``fv_mc_multicam`` and ``fv_mc_sensor`` (dv/unit/mc, in ``make
+test``), written from this page, doc/tq.rst and doc/interfaces.rst: md header streams of every
+MB kind, partition type and direction mix with intra and I-frame MBs interleaved, belt and
+CFETCH responders (SLVERR and DECERR bursts used as returned), md chroma reads, a tq consumer
+with delayed releases, reset under traffic; every prediction word against the model's
+``mc_partition``, lease releases, read rules, all 16 luma and 64 chroma fractions and all four
+picture edges covered. With tq at 106 cycles, CFETCH latency 100 and belt latency 7 they measure
+131.7 and 160.2 cycles per MB multi-camera, 143.4 and 193.1 sensor-node (P 16x16, B Bi with four
+MVs). Not exercised: FV_MRSP_DROP responses and belt latency beyond 8. Not run: the layout flow,
+coverage.
 
 Decisions and open points
 -------------------------
