@@ -608,6 +608,19 @@ The rfn-to-fme buffers are instanced in fme (doc/interfaces.rst, stage handoff),
   0). Each bank holds ``2 x 4 NBS`` words of ``FV_BRD_W`` bits (2 x 8 x 2,048 / 2 x 16 x 512
   bits; 64 Kbit in total in both configurations). One read of all banks at ``{half, r, by}``
   returns one block row of region r: 32 columns by ``FV_RD_BLK`` rows.
+- **Region-bank write stage.** fme registers each ``rfn_fme_bw_*`` write (strobe decoded per
+  bank, address, data) and the write lands in its bank at the next edge, one cycle after the
+  write cycle. Each bank is split by bits into slices, one ``fv_ram_1r1w`` each: 5 slices of
+  410 bits (the last 408) multi-camera, 2 of 256 bits sensor-node, each on at most 9 / 6
+  fakeregfile macros. Every slice has its own copy of the write strobe and address registers,
+  so no register drives the write inputs of more than 9 macros and an input port drives only
+  the registers (10 / 8 copies). The data register (``FV_BRD_W`` bits, one copy) loads every
+  cycle without an enable and drives the data inputs of one slice per bank. Ordering: rfn
+  raises a header at the earliest in the cycle after its last write to the half, so the
+  transfer is at the earliest at the end of that cycle, the edge at which the delayed write
+  lands; fme reads a half only after its header has transferred, so every read of a region
+  bank follows the writes of its half. Writes to a released half land one cycle later than
+  issued, after fme's last read of it.
 - **Source.** One RAM of ``64 x 128`` bits at ``{half, word}`` (words 24 .. 31 unused).
 - **Results.** One RAM per list, ``32 x FV_RFR_W`` bits at ``{half, pidx}``: an rfn write of
   entry ``e`` goes to list 0 at pidx e when e < 9, else to list 1 at pidx e - 9. Entry p of
@@ -896,7 +909,8 @@ pass; the constant products of the LPT-DCT have their own stages; the quarter se
 magnitude sums, the accumulators, the cost add and each level of the key compare tree are
 separate stages. The job-table multiplexers (18 entries) ahead of the window coordinate adds and of
 the plane offsets are the longest control paths. The region banks' read enables are one net per
-bank, each driving only that bank's macros. Synthesis and timing: see `Fractional verification
+bank, each driving only that bank's macros; their write strobe and address come from one
+register copy per slice, each driving at most 9 macros (`Input buffers`_). Synthesis and timing: see `Fractional verification
 status`_.
 
 Fractional checker

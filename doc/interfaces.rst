@@ -524,7 +524,10 @@ FV_RFB_AW bits), result RAM ``rfn_fme_rw_*`` (FV_RFR entries), release ``rfn_fme
 block per write keeps the region loads at 16 (multi-camera) or 64 (sensor-node) writes per MB,
 within the stage budget. On this handoff only, when its free count is 2 (fme owns no half), rfn
 may also start writing half ``wh ^ 1`` for its next header before the header of half ``wh``
-transfers; headers stay in half order (doc/fme.rst).
+transfers; headers stay in half order (doc/fme.rst). fme registers the region-buffer writes: a
+``rfn_fme_bw_*`` write lands in fme's banks one cycle after its write cycle, by the edge at
+which a header raised in the next cycle can transfer at the earliest, so the ownership rules
+above still order every fme read after the writes of its half (doc/fme.rst, Input buffers).
 
 FV_RFH fields: MBH; LUSE; TYP[2], the two partition types kept by the mode filter
 (doc/algorithms-me.rst); PMV[l]; RVLD[r], RLST[r] (belt list of region r), RX[r], RY[r]

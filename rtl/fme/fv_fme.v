@@ -174,28 +174,60 @@ module fv_fme #(
   // ---------------------------------------------------------------------------------------------
   // Input buffers
   // ---------------------------------------------------------------------------------------------
-  // Region banks, read by the block windows of the fractional path (all banks at one address)
+  // Region banks, read by the block windows of the fractional path (all banks at one address).
+  // Write stage: rfn's region-block write is registered here and lands in the bank one edge
+  // later. Each bank is split by bits into FME_RB_SL slices (one fv_ram_1r1w each) with their
+  // own copy of the write strobe and address register, so that one register drives the write
+  // inputs of at most 9 (multi-camera) / 6 (sensor-node) macros and an input port only the
+  // copies. The (* keep *) attribute stops synthesis from merging the identical copies.
+  localparam integer FME_RB_SL = (FME_NBS == 2) ? 5 : 2;  // slices per bank
+  localparam integer FME_RB_SW = (FV_BRD_W + FME_RB_SL - 1) / FME_RB_SL;  // slice width
   wire [FME_NBS*FV_BRD_W-1:0] rb_rd_data;
-  wire [         FME_NBS-1:0] rb_rd_en;  // per bank
-  wire [       FME_RB_AW-1:0] rb_rd_addr;
+  wire [FME_NBS-1:0] rb_rd_en;  // per bank
+  wire [FME_RB_AW-1:0] rb_rd_addr;
+  wire [FME_RB_AW-1:0] rb_wr_addr = {rfn_fme_bw_half, rfn_fme_bw_addr[FME_NBS_LOG+:2+FME_BYW]};
+  // Write data register: loads every cycle and is used only with a registered strobe. An
+  // enable would put rfn_fme_bw_en on the select of one multiplexer per bit (FV_BRD_W); the
+  // block data from rfc holds between its read responses, so the register toggles only then.
+  reg [FV_BRD_W-1:0] rb_wr_data_q;
+  always @(posedge clk) begin
+    rb_wr_data_q <= rfn_fme_bw_data;
+  end
+
   genvar gb;
+  genvar gs;
   generate
     for (gb = 0; gb < FME_NBS; gb = gb + 1) begin : g_rbank
-      wire                 rb_wr_en = rfn_fme_bw_en && (rfn_fme_bw_addr[FME_NBS_LOG-1:0] == gb);
-      wire [FME_RB_AW-1:0] rb_wr_addr = {rfn_fme_bw_half, rfn_fme_bw_addr[FME_NBS_LOG+:2+FME_BYW]};
-      fv_ram_1r1w #(
-        .WIDTH (FV_BRD_W),
-        .DEPTH (FME_RB_DEPTH),
-        .ADDR_W(FME_RB_AW)
-      ) u_rbank (
-        .clk    (clk),
-        .wr_en  (rb_wr_en),
-        .wr_addr(rb_wr_addr),
-        .wr_data(rfn_fme_bw_data),
-        .rd_en  (rb_rd_en[gb]),
-        .rd_addr(rb_rd_addr),
-        .rd_data(rb_rd_data[gb*FV_BRD_W+:FV_BRD_W])
-      );
+      wire rb_wr_sel = rfn_fme_bw_en && (rfn_fme_bw_addr[FME_NBS_LOG-1:0] == gb);
+      for (gs = 0; gs < FME_RB_SL; gs = gs + 1) begin : g_slice
+        // Bits [gs SW, gs SW + w) of the block; the last slice holds the remainder.
+        localparam integer SL_LO = gs * FME_RB_SW;
+        localparam integer SL_W = (gs == FME_RB_SL - 1) ? (FV_BRD_W - SL_LO) : FME_RB_SW;
+        reg                 rb_wr_en_q;  // this slice's copy of the bank write strobe
+        reg [FME_RB_AW-1:0] rb_wr_addr_q;  // this slice's copy of the bank write address
+        (* keep *)
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) rb_wr_en_q <= 1'b0;
+          else rb_wr_en_q <= rb_wr_sel;
+        end
+        (* keep *)
+        always @(posedge clk) begin
+          if (rfn_fme_bw_en) rb_wr_addr_q <= rb_wr_addr;
+        end
+        fv_ram_1r1w #(
+          .WIDTH (SL_W),
+          .DEPTH (FME_RB_DEPTH),
+          .ADDR_W(FME_RB_AW)
+        ) u_rbank (
+          .clk    (clk),
+          .wr_en  (rb_wr_en_q),
+          .wr_addr(rb_wr_addr_q),
+          .wr_data(rb_wr_data_q[SL_LO+:SL_W]),
+          .rd_en  (rb_rd_en[gb]),
+          .rd_addr(rb_rd_addr),
+          .rd_data(rb_rd_data[gb*FV_BRD_W+SL_LO+:SL_W])
+        );
+      end
     end
   endgenerate
 
