@@ -965,18 +965,20 @@ unit's files. Benches that are not part of the repository, from random initial s
   a partition, the window reader's accept condition) each made the model bench fail.
 
 Synthesis: ``make synth SYNTH_TOP=fv_fme SYNTH_F=rtl/fme/fme.f SYNTH_SDC=syn/fv_unit.sdc``
-(multi-camera, ASAP7, slow corner, 2 ns, a quarter period of input and output delay). A first
-run gave about 395,000 cells (about 50,700 flip-flops; the region banks, source and result RAMs
-on fakeregfile macros) and a worst slack of -1,655.7 ps: a single read-enable net, then shared
-by both region banks, drove the read enables of all 90 macros of the banks unbuffered (the
-macros are outside the gate netlist that synthesis sizes); all 94 failing endpoints were on that
-net, and the worst register path elsewhere had +567.5 ps (the interpolation's first stage). The
-per-bank read enables of `Block windows`_ replace that net. The run on the present RTL: 394,480
-cells (50,739 flip-flops), chip area 62,205 um2 before placement, worst setup slack +351.8 ps (a
-read-address bit of the region banks, driving the 90 macros of both banks unbuffered), worst
-path to a flip-flop +559.9 ps (the interpolation's first stage), total negative slack 0; worst
-hold path +67.2 ps with ideal clocks. The sensor-node configuration and the layout flow were not
-run on the unit.
+(multi-camera, ASAP7, 2 ns, syn/fv_unit.sdc: a quarter period of input and output delay,
+BUFx2 drive on the inputs, clock uncertainty; data paths only, ideal clocks, no buffering of
+high-fanout nets before placement). The run on the present RTL: 396,955 cells (52,837
+flip-flops; the region banks, source and result RAMs on fakeregfile macros), chip area
+63,037 um2 before placement; at the slow corner worst setup slack +243.0 ps, total negative
+slack 0. The worst path is a read-address bit of the region banks: one gate after the block
+window reader's register drives the read addresses of all 90 macros of both banks (450 fF,
+unbuffered until placement). The region-bank write inputs, behind their register copies, and
+the per-bank read enables have more than +900 ps (every write input of the 32 x 46 macros
++917.1 ps or more, the worst being a result RAM's address from ``rfn_fme_rw_addr``; read
+enables +947.3 ps, from a separate OpenSTA query of the same netlist). At the fast corner the
+worst hold slack is -62.8 ps, input ports into the source RAM's macros (0 minimum input delay
+against the macros' 50 ps hold time; hold repair comes with the layout flow). The sensor-node
+configuration and the layout flow were not run on the unit.
 
 The unit tests ``fv_fme_bypass_multicam``, ``fv_fme_bypass_sensor``, ``fv_fme_frac_multicam``
 and ``fv_fme_frac_sensor`` (dv/unit/fme, in ``make test``, written from this page) drive the

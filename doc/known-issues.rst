@@ -332,8 +332,10 @@ setup at the slow corner, hold at the fast corner:
   syn/sta.tcl with syn/fv_unit.sdc, the assembled design by syn/sta_top.tcl with
   syn/fv_venc.sdc, at both corners (as ``make synth`` runs them now). fv_tq_mb was synthesized
   again after its change by ``make synth SYNTH_TOP=fv_tq_mb SYNTH_F=rtl/tq/tq.f
-  SYNTH_SDC=syn/fv_unit.sdc``; that netlist is the one timed. The sensor-node configuration is
-  not synthesized.
+  SYNTH_SDC=syn/fv_unit.sdc``; that netlist is the one timed. fv_fme likewise, after its
+  region-bank write stage, by ``make synth SYNTH_TOP=fv_fme SYNTH_F=rtl/fme/fme.f
+  SYNTH_SDC=syn/fv_unit.sdc`` (both corners timed by that target); the assembled figures below
+  still use the earlier fv_fme netlist. The sensor-node configuration is not synthesized.
 - Assembled design, setup (slow corner): core_clk -304.0 ps, a miss: 12 endpoints, all from
   rfc's belt read valid (u_rfc/u_bank.s6_v_q[2]) into mc's luma read (u_mc/u_lrd.rb_ready_q,
   is_out_q, rb_wslot_q, rb_wadr_n_q): rfc's output inverter drives 225 fF of mc's loads
@@ -349,20 +351,24 @@ setup at the slow corner, hold at the fast corner:
   state); no miss between standard-cell registers. These need hold buffers, which the layout
   flow inserts after clock-tree synthesis; ``make pnr`` has not run.
 - Units alone with syn/fv_unit.sdc, worst setup slack (slow corner) / hold slack (fast
-  corner), ps: md -18.1 / -62.8, fme -91.8 / -62.8, ime +339.6 / -10.0, rfn +490.0 / -11.6,
+  corner), ps: md -18.1 / -62.8, fme +243.0 / -62.8, ime +339.6 / -10.0, rfn +490.0 / -11.6,
   rfc +196.4 / -27.0, tq_mb +40.1 / -62.8, mc +212.3 / -62.8, dbf +23.2 / -62.8, vlc +553.5 /
   -62.8, nal +145.2 / -62.8, nbr +401.3 / -18.6, mem_port +456.8 / -28.6 (its clk domain only;
   the AXI side is timed in the assembled design), sch_regs +1,098.9 / -10.9 (likewise),
   sch_cmd -21.4 / -62.8, src +661.2 / -44.9, rc +560.7 / -21.8. Every unit misses hold: input
   ports into registers (the 0 minimum input delay with no neighbour's clock-to-output) and
   registers into the macros (as above). Setup misses, all from input ports with the quarter
-  period of input delay, none between registers: fme (360 endpoints: rfn_fme_bw_addr and the
-  other bank write ports each drive the inputs of about 90 macros, 450 fF unbuffered; the same
-  paths from rfn's registers meet by 258.5 ps in the assembled design), sch_cmd (8 endpoints:
+  period of input delay, none between registers: sch_cmd (8 endpoints:
   sch_reg_desc_head into the descriptor-fetch address of fv_sch_dma, sch_reg_tdiv into the
   timer; met in the assembled design), md (6 endpoints: md_nbr_cr_valid into the Intra4x4
   prediction registers u_l.u_i4.md_i4_p_pred_q; from nbr's register the assembled path meets
   by 327.6 ps).
+- fme alone (``make synth SYNTH_TOP=fv_fme SYNTH_F=rtl/fme/fme.f SYNTH_SDC=syn/fv_unit.sdc``,
+  slow corner): the worst setup path, +243.0 ps, is a read-address bit of the region banks, one
+  gate driving the read addresses of all 90 macros (450 fF, a 3.2 ns transition before
+  placement); it meets only because nothing else is on that path, and it waits for the layout
+  flow's buffering (not run). The write inputs of the banks have their own register copies
+  (doc/fme.rst, Input buffers).
 - The crossing check of ``make synth`` classifies a path between two clocks as covered by the
   name of the register it starts at (the crossing cells' registers); a register of another
   module with one of those names would pass unnoticed. The asynchronous FIFOs and the
@@ -430,4 +436,4 @@ Checks not yet run
   whole design.
 - synth: the sensor-node configuration is not synthesized, and the multi-camera figures above
   are OpenSTA re-timings of netlists synthesized before the SDC change (above, timing), not
-  one ``make synth`` run of this tree.
+  one ``make synth`` run of this tree; only fv_tq_mb and fv_fme were synthesized again alone.

@@ -1,7 +1,8 @@
 // fv_fme: fractional-search unit (stage 4, second half of the fme unit; doc/fme.rst,
 //   fractional search).
-// Function: consumer of the rfn-to-fme handoff: holds its region banks (one fv_ram_1r1w per
-//   block column), source RAM and one result RAM per list, a two-entry header queue and the
+// Function: consumer of the rfn-to-fme handoff: holds its region banks (one per block column,
+//   written one cycle after rfn's write through a register stage, each split by bits over
+//   several fv_ram_1r1w), source RAM and one result RAM per list, a two-entry header queue and the
 //   release; looks up FME_ON for each MB in the frame-parameter table; producer of the
 //   fme-to-md handoff (write half, free count, FV_FMH header). An MB with FME_ON = 1 and LUSE
 //   not 00 runs the fractional path (fv_fme_frac), every other MB the bypass (fv_fme_byp).
