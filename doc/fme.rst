@@ -890,14 +890,14 @@ Fractional storage
 ~~~~~~~~~~~~~~~~~~
 
 RAMs (fv_ram_1r1w): region banks 64 Kbit, source 8 Kbit, results 2 x 32 x 211 bits.
-Flip-flops, main items: input header queue 2 x FV_RFH_W; current MB 2,048; job table 18 x 102;
-block-window reader row slots 2 x 16 x 256 (multi-camera) or 3 x 8 x 256 (sensor-node), row
-stage 14 x 256, window 1,568; window queue 3 x 1,578; interpolation 13 x 8 x (3 x 10 + 8) +
-13 x 8 x 15 + 64 x (3 x 16 + 15) + 64 x 20 + 512; LPT-DCT 64 x 9 + 64 x 20 + 128 x 20 + 32 x 13
-+ 32 x 20 + 64 x 20 + 240; candidate choice 4 x 240 (T sets) + 12 x 240 (q1) + 12 x 64 x 16 / 16
-+ 12 x 18 + 12 x 20, twelve MV-cost pipelines, 12 x 81 (q5) and the compare tree; bi-prediction
-3 x 512 planes, 512 predBI, result table 18 x 61; output registers (one FMB word, one FMR
-entry, the FMH header).
+Flip-flops, main items: input header queue 2 x FV_RFH_W; region-bank write stage FV_BRD_W data and
+one strobe and address copy per slice (10 x 5 / 8 x 6); current MB 2,048; job table 18 x 102;
+block-window reader row slots 2 x 16 x 256 (multi-camera) or 3 x 8 x 256 (sensor-node), row stage
+14 x 256, window 1,568; window queue 3 x 1,578; interpolation 13 x 8 x (3 x 10 + 8) + 13 x 8 x 15 +
+64 x (3 x 16 + 15) + 64 x 20 + 512; LPT-DCT 64 x 9 + 64 x 20 + 128 x 20 + 32 x 13 + 32 x 20 + 64 x
+20 + 240; candidate choice 4 x 240 (T sets) + 12 x 240 (q1) + 12 x 64 x 16 / 16 + 12 x 18 + 12 x
+20, twelve MV-cost pipelines, 12 x 81 (q5) and the compare tree; bi-prediction 3 x 512 planes, 512
+predBI, result table 18 x 61; output registers (one FMB word, one FMR entry, the FMH header).
 
 Fractional timing
 ~~~~~~~~~~~~~~~~~
