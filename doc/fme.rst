@@ -608,6 +608,19 @@ The rfn-to-fme buffers are instanced in fme (doc/interfaces.rst, stage handoff),
   0). Each bank holds ``2 x 4 NBS`` words of ``FV_BRD_W`` bits (2 x 8 x 2,048 / 2 x 16 x 512
   bits; 64 Kbit in total in both configurations). One read of all banks at ``{half, r, by}``
   returns one block row of region r: 32 columns by ``FV_RD_BLK`` rows.
+- **Region-bank write stage.** fme registers each ``rfn_fme_bw_*`` write (strobe decoded per
+  bank, address, data) and the write lands in its bank at the next edge, one cycle after the
+  write cycle. Each bank is split by bits into slices, one ``fv_ram_1r1w`` each: 5 slices of
+  410 bits (the last 408) multi-camera, 2 of 256 bits sensor-node, each on at most 9 / 6
+  fakeregfile macros. Every slice has its own copy of the write strobe and address registers,
+  so no register drives the write inputs of more than 9 macros and an input port drives only
+  the registers (10 / 8 copies). The data register (``FV_BRD_W`` bits, one copy) loads every
+  cycle without an enable and drives the data inputs of one slice per bank. Ordering: rfn
+  raises a header at the earliest in the cycle after its last write to the half, so the
+  transfer is at the earliest at the end of that cycle, the edge at which the delayed write
+  lands; fme reads a half only after its header has transferred, so every read of a region
+  bank follows the writes of its half. Writes to a released half land one cycle later than
+  issued, after fme's last read of it.
 - **Source.** One RAM of ``64 x 128`` bits at ``{half, word}`` (words 24 .. 31 unused).
 - **Results.** One RAM per list, ``32 x FV_RFR_W`` bits at ``{half, pidx}``: an rfn write of
   entry ``e`` goes to list 0 at pidx e when e < 9, else to list 1 at pidx e - 9. Entry p of
@@ -877,14 +890,14 @@ Fractional storage
 ~~~~~~~~~~~~~~~~~~
 
 RAMs (fv_ram_1r1w): region banks 64 Kbit, source 8 Kbit, results 2 x 32 x 211 bits.
-Flip-flops, main items: input header queue 2 x FV_RFH_W; current MB 2,048; job table 18 x 102;
-block-window reader row slots 2 x 16 x 256 (multi-camera) or 3 x 8 x 256 (sensor-node), row
-stage 14 x 256, window 1,568; window queue 3 x 1,578; interpolation 13 x 8 x (3 x 10 + 8) +
-13 x 8 x 15 + 64 x (3 x 16 + 15) + 64 x 20 + 512; LPT-DCT 64 x 9 + 64 x 20 + 128 x 20 + 32 x 13
-+ 32 x 20 + 64 x 20 + 240; candidate choice 4 x 240 (T sets) + 12 x 240 (q1) + 12 x 64 x 16 / 16
-+ 12 x 18 + 12 x 20, twelve MV-cost pipelines, 12 x 81 (q5) and the compare tree; bi-prediction
-3 x 512 planes, 512 predBI, result table 18 x 61; output registers (one FMB word, one FMR
-entry, the FMH header).
+Flip-flops, main items: input header queue 2 x FV_RFH_W; region-bank write stage FV_BRD_W data and
+one strobe and address copy per slice (10 x 5 / 8 x 6); current MB 2,048; job table 18 x 102;
+block-window reader row slots 2 x 16 x 256 (multi-camera) or 3 x 8 x 256 (sensor-node), row stage
+14 x 256, window 1,568; window queue 3 x 1,578; interpolation 13 x 8 x (3 x 10 + 8) + 13 x 8 x 15 +
+64 x (3 x 16 + 15) + 64 x 20 + 512; LPT-DCT 64 x 9 + 64 x 20 + 128 x 20 + 32 x 13 + 32 x 20 + 64 x
+20 + 240; candidate choice 4 x 240 (T sets) + 12 x 240 (q1) + 12 x 64 x 16 / 16 + 12 x 18 + 12 x
+20, twelve MV-cost pipelines, 12 x 81 (q5) and the compare tree; bi-prediction 3 x 512 planes, 512
+predBI, result table 18 x 61; output registers (one FMB word, one FMR entry, the FMH header).
 
 Fractional timing
 ~~~~~~~~~~~~~~~~~
@@ -896,7 +909,8 @@ pass; the constant products of the LPT-DCT have their own stages; the quarter se
 magnitude sums, the accumulators, the cost add and each level of the key compare tree are
 separate stages. The job-table multiplexers (18 entries) ahead of the window coordinate adds and of
 the plane offsets are the longest control paths. The region banks' read enables are one net per
-bank, each driving only that bank's macros. Synthesis and timing: see `Fractional verification
+bank, each driving only that bank's macros; their write strobe and address come from one
+register copy per slice, each driving at most 9 macros (`Input buffers`_). Synthesis and timing: see `Fractional verification
 status`_.
 
 Fractional checker
@@ -951,18 +965,20 @@ unit's files. Benches that are not part of the repository, from random initial s
   a partition, the window reader's accept condition) each made the model bench fail.
 
 Synthesis: ``make synth SYNTH_TOP=fv_fme SYNTH_F=rtl/fme/fme.f SYNTH_SDC=syn/fv_unit.sdc``
-(multi-camera, ASAP7, slow corner, 2 ns, a quarter period of input and output delay). A first
-run gave about 395,000 cells (about 50,700 flip-flops; the region banks, source and result RAMs
-on fakeregfile macros) and a worst slack of -1,655.7 ps: a single read-enable net, then shared
-by both region banks, drove the read enables of all 90 macros of the banks unbuffered (the
-macros are outside the gate netlist that synthesis sizes); all 94 failing endpoints were on that
-net, and the worst register path elsewhere had +567.5 ps (the interpolation's first stage). The
-per-bank read enables of `Block windows`_ replace that net. The run on the present RTL: 394,480
-cells (50,739 flip-flops), chip area 62,205 um2 before placement, worst setup slack +351.8 ps (a
-read-address bit of the region banks, driving the 90 macros of both banks unbuffered), worst
-path to a flip-flop +559.9 ps (the interpolation's first stage), total negative slack 0; worst
-hold path +67.2 ps with ideal clocks. The sensor-node configuration and the layout flow were not
-run on the unit.
+(multi-camera, ASAP7, 2 ns, syn/fv_unit.sdc: a quarter period of input and output delay,
+BUFx2 drive on the inputs, clock uncertainty; data paths only, ideal clocks, no buffering of
+high-fanout nets before placement). The run on the present RTL: 396,955 cells (52,837
+flip-flops; the region banks, source and result RAMs on fakeregfile macros), chip area
+63,037 um2 before placement; at the slow corner worst setup slack +243.0 ps, total negative
+slack 0. The worst path is a read-address bit of the region banks: one gate after the block
+window reader's register drives the read addresses of all 90 macros of both banks (450 fF,
+unbuffered until placement). The region-bank write inputs, behind their register copies, and
+the per-bank read enables have more than +900 ps (every write input of the 32 x 46 macros
++917.1 ps or more, the worst being a result RAM's address from ``rfn_fme_rw_addr``; read
+enables +947.3 ps, from a separate OpenSTA query of the same netlist). At the fast corner the
+worst hold slack is -62.8 ps, input ports into the source RAM's macros (0 minimum input delay
+against the macros' 50 ps hold time; hold repair comes with the layout flow). The sensor-node
+configuration and the layout flow were not run on the unit.
 
 The unit tests ``fv_fme_bypass_multicam``, ``fv_fme_bypass_sensor``, ``fv_fme_frac_multicam``
 and ``fv_fme_frac_sensor`` (dv/unit/fme, in ``make test``, written from this page) drive the
