@@ -379,17 +379,9 @@ direct and the search quadrant of the same position in consecutive cycles.
 F: candidates
 -------------
 
-Header register (``fv_md_f``). md takes ``fme_md_hdr`` into a one-entry header register:
-``fme_md_hdr_ready`` is high while the register is empty or passes its header to F in the same
-cycle (a function of registers only). The register holds the next MB while F works on the
-current one, so that fme, whose next MB starts only once its offered header is taken
-(doc/fme.rst), computes the MB after it during F's work, and the context machine queries the
-held header's context (below). The fme half of the registered MB stays held (fme's free count
-counts it) until that MB's copy ends.
-
-Entry (``fv_md_fin``). F takes the header register's MB when it is free and an FLB half is
-free (F is freed by ``md_fin_done`` when it has pushed the MB to L). Cycle 0
-is that transfer. In cycles 1..24 it reads the 24 FMB words (one a cycle) into the F
+Entry (``fv_md_fin``). F accepts ``fme_md_hdr`` when it is free (``fme_md_hdr_ready`` is high
+in the free state only; F is freed by ``md_fin_done`` when it has pushed the MB to L). Cycle 0
+is the header transfer. In cycles 1..24 it reads the 24 FMB words (one a cycle) into the F
 source registers and, one cycle later, writes them to the FLB (words 0..23 of the MB's half);
 in cycles 1..9 it reads the nine FMR entries into the candidate registers. In cycle 26 it
 registers ``fme_md_rel`` (the pulse is in cycle 27) and toggles its read half: fme may then
@@ -401,15 +393,15 @@ cycle 39 of ``fv_md_intra`` (started at cycle 1 at the earliest), after the copy
 (cycle 25).
 
 Context. The context machine of ``fv_md_fin`` serves the MB in F while its context is not in,
-and otherwise the MB in the header register (not yet taken by F; the register holds it and its
-payload until that transfer): it waits until DEPV = 0 or ``nbr_sb_cf_nxt[TAG] >
+and otherwise the header that fme offers next (``fme_md_hdr_valid`` high, not yet taken: fme
+holds it and its payload until the transfer): it waits until DEPV = 0 or ``nbr_sb_cf_nxt[TAG] >
 DEP`` for that MB's MBH (the wait rule of doc/interfaces.rst; states idle, wait, query,
 response) and then offers ``md_nbr_cq`` with the MBH (valid from a register, held until ready);
 exactly one context query per MB in coding order (nbr's colocated FIFO relies on it), since the
 machine only turns to the next header once the context of the MB in F is in. A header taken
 while its query or response is in progress continues as the MB in F. The response (FIN = 1,
 asserted by the checker) is captured whole into the context register of its MB (the MB in F, or
-the header register's, which becomes the MB in F's at the transfer into F); the Intra4x4 fields
+the next header's, which becomes the MB in F's at the header transfer); the Intra4x4 fields
 and luma edges of the MB in F go to L's loop (`F to L handoff`_), which takes them in its cycle
 5. The MB is present to the rest of F from the cycle after the response transfer when the copy
 is complete by then, and at cycle 27 when the context was in before its header transfer.
@@ -647,11 +639,9 @@ read latency, doc/mem.rst) would otherwise lie on F's path from the context resp
 push. md therefore issues them one MB ahead:
 
 - ``fv_md_fin`` queries the context of the next MB as soon as the context of the MB in F is in
-  and the header register holds the next MB (the scoreboard wait applies to it as to any
-  query). The register takes fme's header while F works on the current MB, so the next MB's
-  query, response and chroma reads overlap F's work on the current one; in the multi-camera
-  group order the next MB's neighbours were coded several MBs earlier, so its response
-  usually arrives soon after its header.
+  and fme offers the next header (the scoreboard wait applies to it as to any query); in the
+  multi-camera group order the next MB's neighbours were coded several MBs earlier, so its
+  response usually arrives while F starts the current MB.
 - At every context response transfer ``fv_md_cla`` registers that MB's MBH (tag, position,
   frame type, belt tops), SKMV, DREF and DMV and the level_idc of its tag; its own
   ``fv_md_fmot`` (no FMR entries) and ``fv_md_reach`` give slot 0's motion and its MC
@@ -669,8 +659,7 @@ push. md therefore issues them one MB ahead:
   F's push releases the entry.
 
 Two entries suffice: an entry is taken at the MB's context response, which comes after the
-previous MB's transfer from the header register into F and so after the push of the MB before
-it.
+previous MB's header transfer into ``fv_md_fin`` and so after the push of the MB before it.
 The skip test's decision is unchanged: the same motion, the same samples, the same averaging
 (``(p0 + p1 + 1) >> 1`` on the write, a flag per entry, row and half).
 
@@ -1169,8 +1158,8 @@ Timing (2 ns)
 - ``fv_md_lr``: an 11 x 9-bit product (about a 16x16 multiply, 1.5 ns) and the rounding add.
 - Interpolation: one 6-tap row sum (five adds of 13 to 15 bits as a 6-input carry-save tree
   and one carry-propagate add) per stage.
-- Context look-ahead: ``fv_md_fin`` registers the MBH of the query (from the header register of
-  ``fv_md_f`` or its own header register), so the scoreboard compare and ``md_nbr_cq_data`` start from a
+- Context look-ahead: ``fv_md_fin`` registers the MBH of the query (from fme's held header or
+  its own header register), so the scoreboard compare and ``md_nbr_cq_data`` start from a
   register; ``fv_md_cla`` registers the tag's frame-table entry field at the response, and
   ``fv_md_fmot``'s slot-0 logic (MV equality compares) feeds ``fv_md_reach``'s first stage
   from registers. ``fv_md_crq``'s chroma store writes an 8-bit rounded average behind the

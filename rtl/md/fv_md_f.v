@@ -1,7 +1,6 @@
 // fv_md_f: the F sub-stage of mode decision (doc/md.rst, F: candidates, F as built): entry,
 //   candidate predictions, skip test, SATD, MVPs, rates, intra decisions and F's best.
-// Function: a header register takes fme's next header while F works on the current MB;
-//   fv_md_fin takes the MB (copy into the source registers and the FLB half, context);
+// Function: fv_md_fin takes the MB (copy into the source registers and the FLB half, context);
 //   then fv_md_intra runs, fv_md_reach tests slot 0, fv_md_fjob sends the prediction jobs of
 //   the three slots to two fv_md_breg and fv_md_interp per list (fv_md_brarb shares the block
 //   port) into fv_md_pst; fv_md_cla and fv_md_crq read and predict slot 0's chroma at each
@@ -155,7 +154,7 @@ module fv_md_f #(
   input wire [FV_FMR_AW-1:0] fme_md_rw_addr;  // FMR entry
   input wire [FV_FMR_W-1:0] fme_md_rw_data;  // FMR data
   input wire fme_md_hdr_valid;  // header offered
-  output wire fme_md_hdr_ready;  // the header register is empty or passes its header to F
+  output wire fme_md_hdr_ready;  // F free and an FLB half free
   input wire [FV_FMH_W-1:0] fme_md_hdr_data;  // FV_FMH
   output wire fme_md_rel;  // release of the oldest fme half
   // Neighbor context (nbr)
@@ -216,38 +215,16 @@ module fv_md_f #(
   endgenerate
 
   // ---------------------------------------------------------------------------------------
-  // FLB halves: two, claimed by the transfer into F, returned by L
+  // FLB halves: two, claimed by a header transfer, returned by L
   // ---------------------------------------------------------------------------------------
-  reg  [         1:0] md_f_flb_free_q;
-  reg                 md_f_fh_q;  // half of the MB in F
-  wire                md_f_hdr_ok = (md_f_flb_free_q != 2'd0);
-  wire                md_f_fin_hdr_ready;
-  reg                 md_f_nh_valid_q;  // the header register holds the next MB's FV_FMH
-  reg  [FV_FMH_W-1:0] md_f_nh_q;  // header register
-  wire                md_f_claim = md_f_nh_valid_q && md_f_fin_hdr_ready && md_f_hdr_ok;
-  wire                md_f_nh_load = fme_md_hdr_valid && fme_md_hdr_ready;
-  wire                md_f_push = md_l_push_valid && md_l_push_ready;
+  reg  [1:0] md_f_flb_free_q;
+  reg        md_f_fh_q;  // half of the MB in F
+  wire       md_f_hdr_ok = (md_f_flb_free_q != 2'd0);
+  wire       md_f_fin_hdr_ready;
+  wire       md_f_claim = fme_md_hdr_valid && fme_md_hdr_ready;
+  wire       md_f_push = md_l_push_valid && md_l_push_ready;
 
-  // Header register: fme's header is taken while F holds the MB before it, so that fme starts
-  // the MB after it and the context machine queries its context (and fv_md_cla starts its
-  // chroma reads) during F's work; the ready is a function of registers only
-  assign fme_md_hdr_ready = !md_f_nh_valid_q || md_f_claim;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      md_f_nh_valid_q <= 1'b0;
-    end else if (md_f_nh_load) begin
-      md_f_nh_valid_q <= 1'b1;
-    end else if (md_f_claim) begin
-      md_f_nh_valid_q <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (md_f_nh_load) begin
-      md_f_nh_q <= fme_md_hdr_data;
-    end
-  end
+  assign fme_md_hdr_ready = md_f_fin_hdr_ready && md_f_hdr_ok;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -315,9 +292,9 @@ module fv_md_f #(
     .fme_md_rw_half    (fme_md_rw_half),
     .fme_md_rw_addr    (fme_md_rw_addr),
     .fme_md_rw_data    (fme_md_rw_data),
-    .fme_md_hdr_valid  (md_f_nh_valid_q && md_f_hdr_ok),
+    .fme_md_hdr_valid  (fme_md_hdr_valid && md_f_hdr_ok),
     .fme_md_hdr_ready  (md_f_fin_hdr_ready),
-    .fme_md_hdr_data   (md_f_nh_q),
+    .fme_md_hdr_data   (fme_md_hdr_data),
     .fme_md_rel        (fme_md_rel),
     .nbr_sb_cf_nxt     (nbr_sb_cf_nxt),
     .md_nbr_cq_valid   (md_nbr_cq_valid),
@@ -332,7 +309,7 @@ module fv_md_f #(
     .md_fin_mb_valid   (md_f_mbv),
     .md_fin_src_valid  (md_f_srcv),
     .md_fin_cr_take    (md_f_cr_take),
-    .md_fin_nxt_valid  (md_f_nh_valid_q),
+    .md_fin_nxt_valid  (fme_md_hdr_valid),
     .md_fin_cx_ok      (md_f_cla_idle && md_f_cq_idle),
     .md_fin_cx_take    (md_f_cx_take),
     .md_fin_cx_mbh     (md_f_cx_mbh),

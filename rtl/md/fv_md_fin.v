@@ -5,8 +5,8 @@
 // Function: the header is taken when F is free (md_fin_free); in cycles 1..24 after the header
 //   transfer the 24 FMB words are read (data one cycle later into the source registers and the
 //   FLB write port), in cycles 1..9 the nine FMR entries; fme_md_rel pulses in cycle 26. The
-//   context machine serves the MB held while its context is not in, else the next header (held
-//   by fv_md_f's header register until its transfer), when md_fin_cx_ok: it waits for DEPV = 0 or
+//   context machine serves the MB held while its context is not in, else the header fme offers
+//   next (held by fme until its transfer), when md_fin_cx_ok: it waits for DEPV = 0 or
 //   nbr_sb_cf_nxt[TAG] > DEP, offers md_nbr_cq with the MBH and captures the response into that
 //   MB's context register. md_fin_mb_valid rises when the copy and the context are both
 //   complete and stays high until md_fin_done, which frees F for the next header.
@@ -142,7 +142,7 @@ module fv_md_fin #(
   output wire md_fin_src_valid;  // source copy complete (the FLB half holds the source)
   output wire md_fin_cr_take;  // the MB in F's context response is taken (md_nbr_cr_data)
   // Context look-ahead
-  input wire md_fin_nxt_valid;  // the next header is held (fme_md_hdr_data, until transfer)
+  input wire md_fin_nxt_valid;  // fme offers the next header (fme_md_hdr_data, held by fme)
   input wire md_fin_cx_ok;  // a response may start the chroma reads of its MB
   output wire md_fin_cx_take;  // a context response is taken (any MB)
   output wire [FV_MBH_W-1:0] md_fin_cx_mbh;  // MBH of the MB of the context machine

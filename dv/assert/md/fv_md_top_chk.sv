@@ -55,8 +55,8 @@ module fv_md_top_chk #(
 
   // Independent counts: fme halves held, context queries owed, outstanding reads and beats
   logic        [1:0] held_q;  // fme halves taken by a header and not yet released
-  // Headers taken minus context queries sent: one per MB held (in F or in the header register)
-  // whose query has not been sent
+  // Headers taken minus context queries sent: 1 while the MB held has no query, 0 once it has,
+  // -1 once the header fme offers next has its query (before that header's transfer)
   logic signed [2:0] owe_q;
   logic        [7:0] brd_q;  // belt reads outstanding
   logic        [7:0] beats_q;  // chroma beats outstanding
@@ -139,12 +139,12 @@ module fv_md_top_chk #(
   assert property (held_q <= 2'd2);
   a_fme_rel :
   assert property (fme_md_rel |-> held_q != 2'd0);
-  // One query per MB in coding order, each after its header's transfer into md; at most two
-  // MBs held (F and the header register)
+  // One query per MB in coding order: for the header held, or for the header offered next once
+  // the one held has its query
   a_cq_one :
-  assert property (md_nbr_cq_valid |-> owe_q >= 3'sd1);
+  assert property (md_nbr_cq_valid |-> owe_q == 3'sd1 || (owe_q == 3'sd0 && fme_md_hdr_valid));
   a_cq_owe :
-  assert property (owe_q >= 3'sd0 && owe_q <= 3'sd2);
+  assert property (owe_q >= -3'sd1 && owe_q <= 3'sd1);
   a_cq_wait :
   assert property ($rose(md_nbr_cq_valid) |-> $past(sb_ok));
   a_cr_fin :

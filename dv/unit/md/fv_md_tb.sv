@@ -151,7 +151,7 @@ module fv_md_tb;
       if (!run_env) continue;
       cyc++;
       fme.sample(cyc);
-      nbr.cur_f = fme.in_f;
+      if (fme.taken != null) nbr.cur_f = fme.taken;
       nbr.sample(cyc);
       belt.sample(cyc);
       crd.sample(cyc);

@@ -4,17 +4,13 @@
 // FV_FMR entries in a random order with random gaps, then offers the FV_FMH header from the
 // next cycle, held until ready. At the header transfer it toggles wh and decrements the free
 // count; each fme_md_rel pulse increments it in the next cycle. A release of a half md does not
-// own is an error. md releases its halves in the order of the header transfers, each when F's
-// copy of that MB ends, so the MB of the latest release is the MB in F (md's header register
-// may hold the next one).
+// own is an error.
 class fv_md_ut_fme;
   virtual fv_md_if vif;
   fv_md_ut_cfg cfg;
   fv_md_ut_mb q[$];  // MBs still to hand over
   fv_md_ut_mb cur;
   fv_md_ut_mb taken;  // MB whose header md took in this cycle, else null
-  fv_md_ut_mb held[$];  // MBs whose header md took, their halves not yet released
-  fv_md_ut_mb in_f;  // MB of the latest release (the MB in F), else null
   bit wh;
   int free_cnt;
   int md_own;  // halves md owns
@@ -42,14 +38,12 @@ class fv_md_ut_fme;
       else begin
         md_own--;
         free_cnt++;
-        in_f = held.pop_front();
       end
     end
     taken = null;
     if (offering && vif.fme_hdr_valid && vif.fme_hdr_ready) begin
       cur.t_fme = cyc;
       taken     = cur;
-      held.push_back(cur);
       n_hdr++;
       wh       = !wh;
       free_cnt = free_cnt - 1;
@@ -106,8 +100,6 @@ class fv_md_ut_fme;
     wh       = 1'b0;
     free_cnt = 2;
     md_own   = 0;
-    held.delete();
-    in_f     = null;
     offering = 1'b0;
     if (vif != null) begin
       vif.fme_wr_en     <= 1'b0;

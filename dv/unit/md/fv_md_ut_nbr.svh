@@ -15,7 +15,7 @@ class fv_md_ut_nbr;
   fv_md_ut_mb exp_wm[$];  // MBs whose write-back is still due
   fv_md_ut_mb cf_q[$];  // MBs waiting for their coding-final update, coding order
   longint cf_due[$];
-  fv_md_ut_mb cur_f;  // the MB in F (of md's latest fme release)
+  fv_md_ut_mb cur_f;  // MB of md's latest fme header transfer (the MB in F)
   fv_md_ut_mb cur_cq;  // MB of the latest context query (md's chroma reads follow its response)
   int sb[FV_TAG_N];
   int sb_zero_tag;  // tag whose count returns to 0 next cycle, -1 if none
