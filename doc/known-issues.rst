@@ -328,16 +328,36 @@ one-row slices, multi-camera):
   B worst 2,289, met). The 512x64 frames of ``fv_venc_enc_lat100_multicam`` reach P 200.7 and
   B 206.2 at the same latency, and the I frame also slows at 1280x720 (202.2 against 185.7
   with the defaults) although md reads no chroma for it, so another latency-bound path at
-  1280x720 remains. Counters in a scratch build of md (not kept) over the P frame of
-  ``fv_venc_enc_perf_lat100_multicam``: per MB, md's F sub-stage is free and waits for fme's
-  next header 52 cycles, and holds an MB 174 cycles, 85 of them waiting for slot 0's chroma
-  after its luma is complete. fme's next header comes only after md has freed F, so the
-  look-ahead has no header to query and the chroma reads follow the header again. Not analysed:
-  whether the stage that delivers one P MB about every 263 cycles is upstream of md on its own
-  (belt fills, source and staging reads of 80-MB rows are candidates; no per-client latency run
-  was made) or is held back by md itself (for example through the belt lease of the MB md
-  holds while it waits for chroma). It is not the CFETCH return buffer: a trial build with 256
-  beats (not kept) gave the same I 202.2 and P 263.0.
+  1280x720 remains. It is not the CFETCH return buffer: a trial build with 256 beats (not kept)
+  gave the same I 202.2 and P 263.0.
+- What sets the P and B MB period at a 100-cycle read latency, from handshake counters in scratch
+  builds (not kept) of ``fv_venc_enc_perf_b_lat100_multicam`` with a 1280x192 frame (I 204.1, P
+  244.0, B 258.9 core cycles per MB there), steady-state P MBs:
+
+  - Downstream of md: md offers its tq header and waits about 108 cycles per MB for tq to take
+    it; tq waits about 109 cycles per MB for mc's header. mc starts an MB's luma reads and
+    chroma fetch when it sees md's header offered (doc/mc.rst), and its header to tq follows
+    about 219 cycles later (first chroma beat about 141 cycles after the first request, the
+    beats, then about 40 cycles of interpolation and writes); tq then runs the MB in about
+    107 cycles. md offers its next header only after tq has taken the previous one, so mc's
+    fetch of an MB overlaps only part of tq's work on the MB before it.
+  - In md: L's Intra4x4 loop of MB n + 1 starts about 26 cycles after L's decision of MB n,
+    because F takes MB n + 1 only after its push of MB n and then copies the source (27
+    cycles) before it starts; F's start to push takes about 176 cycles on a P MB and the loop
+    189 cycles, so md's own period is about 205 to 215 cycles per P MB.
+  - Upstream of md: fme's next header waits about 37 cycles per P MB for md's F (fme starts
+    an MB only once its offered header is taken, doc/fme.rst). A one-entry header register
+    in md (trial build, not kept) removed that wait but left the period unchanged: 1280x192 P 244.3,
+    B 257.9; 1280x720 (make perf) ``fv_venc_enc_perf_lat100_multicam`` P 263.2,
+    ``fv_venc_enc_perf_b_lat100_multicam`` P 263.3, B 274.2, 246.6 over the three frames, and
+    the worst I slice-done latency rose to 5,317 and 5,314 cycles (one MB more in flight).
+  - Not the belt fills: FILL and SRC return buffers of 128 beats (trial, not kept) left the
+    1280x192 P frame at 246.2 and B at 264.6, although the FILL requests then waited less for
+    the port.
+
+  Reaching 240 at this latency needs mc to see an MB's motion earlier than md's tq header
+  offer, or md's F to take and copy the next MB while it finishes the current one; neither is
+  built.
 - ``fv_venc_enc_perf_sensor`` (352x288 IDR + P; the requirements state no sensor-node figure,
   so it only prints) passes since md's region reads: 443.8 core cycles per MB (I 307.0, P 580.7),
   739.6 luma reference bytes per MB on the P frame, slice-done latency worst 5,174 cycles (IDR
