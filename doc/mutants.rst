@@ -50,6 +50,11 @@ skipped. The class that ``pool.py`` prints, which it guesses from signal names, 
 Reading each line corrects that guess where a counter has no control-like name, or where a
 datapath signal has one.
 
+Where a drawn line is later rewritten by a change of the RTL, its row takes the line as it is
+now, with the same fault: mutant 2 inverts the compare of the real-time waiting flag of
+``fv_sch_start.v``, whose right-hand side now also counts open descriptor fetches
+(doc/sched.rst, real-time start latency).
+
 The run
 -------
 

@@ -12,8 +12,11 @@ block encodes IDR, P and non-reference B frames end to end: the top-level encodi
 every byte of the bitstream ring, every status area and every reconstructed frame with the
 reference model, and ffmpeg's decode of each stream with the reconstruction. Top-level tests also
 cover CBR and VBR rate control, the per-channel regulators and AxQOS, SLVERR and DECERR on one
-channel's reads and writes while another codes, and per-channel abort. Preemption is built in
-the command processor but not yet exercised at the top level.
+channel's reads and writes while another codes, per-channel abort (also of a slice larger than
+its ring, and between a slice's last ring write and its slice-table record), soft reset, test
+mode, the real-time start latency with four loaded best-effort channels, and preemption of
+best-effort frames by real-time ones (`fv_venc_enc_rt_start_q2_multicam`, which still fails on
+its start-latency bound: `doc/known-issues.rst`).
 
 ## Block diagram
 
@@ -95,22 +98,40 @@ synthesis); with `SYNTH_TOP`, `SYNTH_F` and `SYNTH_SDC` it synthesizes one modul
 ## Measured results
 
 Each figure names the target that measured it; the requirements' targets and every miss are in
-`doc/known-issues.rst`.
+`doc/known-issues.rst`. The memory model (dv/agents/axi) runs in one of three settings, named in
+each row:
 
-| Figure | Value | Measured by |
-|---|---|---|
-| Core cycles per MB, 1280x720 IDR + P, multi-camera (target 240) | 216.7 (I 186.9, P 246.6: the P frame alone missed) | `make perf` (`fv_venc_enc_perf_multicam`) |
-| Luma reference bytes per MB, panning P frame, 1280x720 (target 1,100) | 978.5 | `make perf` (`fv_venc_enc_perf_multicam`) |
-| Core cycles per MB, 1280x720 B frame between I and P, multi-camera (target 240) | 275.3: missed (I 186.9, P 246.6, 236.3 over the three frames) | `make perf` (`fv_venc_enc_perf_b_multicam`, run before the beat-wide packer) |
-| Regulators, fullest 10,000-cycle window of four channels against the byte budget (target within 5%) | 104.49%, 102.95%, 102.68%, 102.28% | `fv_venc_enc_regul_perf_multicam` of `dv/tests_perf.list`, run on the encoding tests' -O0 build |
-| Slice-done latency from the last MB's coarse-search entry (target 2,500) | worst 4,070 (I), 1,798 (P): missed | `make perf` (`fv_venc_enc_perf_multicam`) |
-| Memory port, R and W beats per AXI cycle without backpressure | 1.0000 and 1.0000 | `make test` (`fv_mem_128`) |
-| Coarse search, cycles per MB, P / B (budget 200) | 111 / 178 (multi-camera), 36 / 62 (sensor-node) | `make test` (`fv_ime_multicam`, `fv_ime_sensor`) |
-| Transform and reconstruction, cycles per MB (budget 200) | 109.0 | `make test` (`fv_tq_mb`) |
-| Deblocking, cycles per MB (budget 200) | 126.7 | `make test` (`fv_dbf`) |
-| Mutants killed | 29 of 30, 1 waived | `make mutants` |
-| `.ci/run` wall time on a clean clone, two cores / six cores (`taskset`) | 3,323 s / 1,245 s | `.ci/run` |
-| Timing of the multi-camera configuration assembled from its unit netlists | incomplete: 10 of the 16 units synthesized, the other 6 timed as port-only stubs; worst setup slack over what was timed: core +351.8, AXI +1,552.6, APB +6,581.4 ps, no path between two domains outside the crossing cells (`doc/known-issues.rst`) | `make synth` |
+- *default*: read and write latency drawn per burst from 1 to 24 AXI cycles, ARREADY, AWREADY
+  and WREADY high in 70% of cycles, R and B beats withheld in 20% of the cycles where one could
+  be offered, responses of different IDs reordered and their read beats interleaved;
+- *100-cycle*: every read answered 100 AXI cycles after its AR transfer (to its first R beat),
+  every READY high, no withheld beats;
+- *ideal*: every response after one AXI cycle, every READY high, no withheld beats, in order.
+
+| Figure | Value | Memory model | Measured by |
+|---|---|---|---|
+| Core cycles per MB, 1280x720 IDR + P, multi-camera (target 240) | 205.2 (I 185.7, P 224.7) | default | `make perf` (`fv_venc_enc_perf_multicam`) |
+| Core cycles per MB, 1280x720 IDR + P, multi-camera (target 240) | 232.6 (I 202.2, P 263.0: the P frame alone missed) | 100-cycle | `make perf` (`fv_venc_enc_perf_lat100_multicam`) |
+| Core cycles per MB, 1280x720 I, P, then the B frame between them (target 240) | 223.3 over the three (B 259.5: the B frame alone missed) | default | `make perf` (`fv_venc_enc_perf_b_multicam`) |
+| Core cycles per MB, 1280x720 I, P, then the B frame between them (target 240) | 247.3 over the three: missed (P 263.0, B 276.6) | 100-cycle | `make perf` (`fv_venc_enc_perf_b_lat100_multicam`) |
+| Core cycles per MB in steady state, 512x64 I, P, B (target 240) | I 197.5, P 200.7, B 206.2 | 100-cycle | `make test` (`fv_venc_enc_lat100_multicam`) |
+| Luma reference bytes per MB, panning P frame, 1280x720 (target 1,100) | 978.5 | default and 100-cycle | `make perf` (`fv_venc_enc_perf_multicam`, `fv_venc_enc_perf_lat100_multicam`) |
+| Slice-done latency from the last MB's coarse-search entry (target 2,500) | worst I 4,070 and P 1,770: missed | default | `make perf` (`fv_venc_enc_perf_multicam`) |
+| Slice-done latency from the last MB's coarse-search entry (target 2,500) | worst I 5,128 and P 2,046: missed | 100-cycle | `make perf` (`fv_venc_enc_perf_lat100_multicam`) |
+| Real-time start, doorbell to first MB dispatch after the end of the best-effort group in progress (target 1,500), four best-effort channels of 512x64 frames, quantum 1 | worst 310 | 100-cycle | `make perf` (`fv_venc_enc_rt_start_perf_multicam`) |
+| Regulators, fullest 10,000-cycle window of four channels against the byte budget (target within 5%) | 100.31%, 101.12%, 102.12%, 101.82% (CH_REG_RATE 176, 224, 288, 352) | ideal | `make perf` (`fv_venc_enc_regul_perf_multicam`) |
+| Regulators, noisy frames, every 10,000-cycle window (target at most 105%) | fullest 104.26%, 103.31%, 97.99%, 87.85% | ideal | `make test` (`fv_venc_enc_regwin_multicam`) |
+| Memory port, R and W beats per AXI cycle without backpressure | 1.0000 and 1.0000 | unit bench | `make test` (`fv_mem_128`) |
+| Coarse search, cycles per MB, P / B (budget 200) | 111 / 178 (multi-camera), 36 / 62 (sensor-node) | unit bench | `make test` (`fv_ime_multicam`, `fv_ime_sensor`) |
+| Transform and reconstruction, cycles per MB (budget 200) | 109.0 | unit bench | `make test` (`fv_tq_mb`) |
+| Deblocking, cycles per MB (budget 200) | 126.7 | unit bench | `make test` (`fv_dbf`) |
+| Mutants killed | 29 of 30, 1 waived | | `make mutants` |
+| `.ci/run` wall time on a clean clone, two cores / six cores (`taskset`) | 3,323 s / 1,245 s (of an earlier tree, before the tests added since) | | `.ci/run` |
+| Timing of the multi-camera configuration assembled from its unit netlists, syn/fv_venc.sdc | setup at the slow corner: core +23.2, AXI +1,389.2, APB +6,036.9 ps; hold at the fast corner: core -22.0, AXI -5.8, APB -1.5 ps, missed (registers into RAM macros and input ports, before the layout flow's hold repair); no path between two domains outside the crossing cells | | `make synth` netlists, fv_mc, fv_tq_mb re-synthesized, re-timed by its OpenSTA steps (`doc/known-issues.rst`) |
+
+Below CH_REG_RATE 299 (multi-camera) or 150 (sensor-node) a regulator gains slightly less than
+the programmed rate (170 instead of 176 at 176, doc/mem.rst), so that a maximal burst fits in the
+5% over any window; CH_REG_RATE 1 to 31 are refused.
 
 ### Synthesis (ASAP7, multi-camera, `make synth`)
 
