@@ -200,6 +200,11 @@ ahead of or behind the others (sch holds a FIFO per stream; doc/sched.rst sizes 
      - 1, 1, FV_MBH_W
      - sch -> src
      - MB command; src fetches the MB into a source slot
+   * - ``src_sch_room2``
+     - 1
+     - src -> sch
+     - level: src would take two MB commands in a row without waiting for a slot release or a
+       fetch: two source slots free, set-up free, row request engine idle (registered state)
    * - ``sch_rfc_mbc_valid/ready/data``
      - 1, 1, FV_MBH_W
      - sch -> rfc

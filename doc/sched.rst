@@ -393,9 +393,13 @@ of a group when a real-time frame waits (``st_wait_rt``, from its doorbell), or 
 groups in this run reach the quantum and another best-effort frame waits (a pre-checked
 descriptor or a preempted frame). The decision is taken when the group's last MB is issued
 into the header register. While a real-time channel is enabled (CH_CTRL.EN and CH_CLASS
-real-time), a best-effort run that would continue holds its group's last MB until
-``seq_disp_ok`` (every MB before it taken by src, src taking commands), so that the decision is
-taken where that MB is dispatched. When the run ends before the frame does, the frame is *preempted*
+real-time), a best-effort run that would continue holds its group's last MB until every MB
+before it has been taken by src, src takes commands and src would take two commands in a row
+(``src_sch_room2``: two free source slots, src's set-up free and its request engine idle), so
+that the decision is taken where that MB is dispatched and the next group's first MB is taken
+by src as soon as the sequencer issues it (at the earliest 7 cycles after the last MB), not
+one MB fetch later. The cost is src's request engine idle for up to one MB fetch at such a
+group boundary. When the run ends before the frame does, the frame is *preempted*
 (CH_STATUS.PREEMPTED), its next group row and position are kept per channel, and it becomes a
 candidate for resumption. Real-time runs are never preempted. An aborted run (``sch_abort`` of
 its tag) ends at the last MB of its current group (the group whose slots are assigned; an
@@ -532,8 +536,9 @@ Exceptions, listed in doc/known-issues.rst: a doorbell that reaches the command 
 a best-effort run's commit (about 12 cycles plus the row QP answer before that run's first MB is
 dispatched) waits for that run's group; and one after a continuing best-effort run's decision,
 which is taken when src takes the group's last MB, waits for the next group, whose first MB
-follows when src has a free slot again (about one MB later): for that interval no best-effort
-group is in progress, and the bound is missed. The top-level tests
+follows after the group start (staging slots, for P and B frames the previous group's belt
+offset, the belt tops, the group-start event and the row QP answer; src has a free slot for it):
+for that interval no best-effort group is in progress, and the bound is missed. The top-level tests
 ``fv_venc_enc_rt_start_multicam`` (quantum 1, one-group frames) and
 ``fv_venc_enc_rt_start_q2_multicam`` (quantum 2, two-group frames) check the bound with four
 best-effort channels and 100-cycle reads; ``make perf`` measures it
@@ -609,7 +614,9 @@ These figures come from the RTL structure. Measured at the top level
 with no best-effort group in progress is dispatched 171 cycles after its CH_DESC_HEAD write
 completes on APB, and one rung during a group 155 to 170 cycles after src has taken the group's
 last MB (154 to 260 in ``fv_venc_enc_rt_start_q2_multicam``; 196 to 310 with the 512x64 frames
-of ``fv_venc_enc_rt_start_perf_multicam``).
+of ``fv_venc_enc_rt_start_perf_multicam``). In ``fv_venc_enc_rt_start_q2_multicam`` the first
+MB of a continuing best-effort run's next group (IDR frames) is taken by src 14 cycles after
+the previous group's last MB.
 
 Verification
 ------------

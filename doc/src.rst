@@ -67,6 +67,11 @@ frame-parameter table entry of the command's TAG (a 4:1 multiplexer, the fields 
 acceptance). A slot is in use from its acceptance until rfn's release event for it; releases
 come in coding order, so the oldest slot in use is always the one released (the bound checker
 asserts ``src_rfn_rel_slot`` equals it). ``sch_src_mbc_ready`` depends on registered state only.
+``src_sch_room2`` is high while at most FV_SRC_SLOTS - 2 slots are in use, the set-up stage is
+free and the row request engine (fv_src_req) has no job: a command accepted then is taken by
+the request engine as its set-up ends, so the set-up is free again 7 cycles after the
+acceptance and a second command is accepted without waiting for a release or for the first
+MB's requests. It depends on registered state only.
 
 Set-up (fv_src_setup)
 ---------------------
