@@ -110,6 +110,7 @@ module fv_sch_cmd #(
   sch_src_mbc_valid,
   sch_src_mbc_ready,
   sch_src_mbc_data,
+  src_sch_room2,
   sch_rfc_mbc_valid,
   sch_rfc_mbc_ready,
   sch_rfc_mbc_data,
@@ -265,6 +266,7 @@ module fv_sch_cmd #(
   output wire sch_src_mbc_valid;
   input wire sch_src_mbc_ready;
   output wire [FV_MBH_W-1:0] sch_src_mbc_data;
+  input wire src_sch_room2;  // src has at least two free source slots
   output wire sch_rfc_mbc_valid;
   input wire sch_rfc_mbc_ready;
   output wire [FV_MBH_W-1:0] sch_rfc_mbc_data;
@@ -708,6 +710,7 @@ module fv_sch_cmd #(
     .sch_src_mbc_valid (sch_src_mbc_valid),
     .sch_src_mbc_ready (sch_src_mbc_ready),
     .sch_src_mbc_data  (sch_src_mbc_data),
+    .src_sch_room2     (src_sch_room2),
     .sch_rfc_mbc_valid (sch_rfc_mbc_valid),
     .sch_rfc_mbc_ready (sch_rfc_mbc_ready),
     .sch_rfc_mbc_data  (sch_rfc_mbc_data),

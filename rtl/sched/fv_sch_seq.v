@@ -10,7 +10,8 @@
 //   (preemption: the frame's next group row and position are kept per channel); an aborted
 //   run ends at its group's last MB, flagged FRM_LAST, RUN_LAST, GRP_LAST and SLC_LAST.
 //   seq_disp_ok: every MB issued has been taken by src and src takes one now; a continuing
-//   best-effort run holds its group's last MB for it while a real-time channel is enabled.
+//   best-effort run holds its group's last MB for it and for two free src slots while a
+//   real-time channel is enabled.
 // Latency: run start to group event 4 cycles; group event to first MB command 3 cycles plus
 //   the row QP answer; then one MB per cycle at most (row starts wait for rate control).
 // Handshakes: valid/ready streams with registered valid and data (FIFO outputs for the MB
@@ -73,6 +74,7 @@ module fv_sch_seq #(
   sch_src_mbc_valid,
   sch_src_mbc_ready,
   sch_src_mbc_data,
+  src_sch_room2,
   sch_rfc_mbc_valid,
   sch_rfc_mbc_ready,
   sch_rfc_mbc_data,
@@ -194,6 +196,7 @@ module fv_sch_seq #(
   output wire sch_src_mbc_valid;
   input wire sch_src_mbc_ready;
   output wire [FV_MBH_W-1:0] sch_src_mbc_data;
+  input wire src_sch_room2;  // src has at least two free source slots
   output wire sch_rfc_mbc_valid;
   input wire sch_rfc_mbc_ready;
   output wire [FV_MBH_W-1:0] sch_rfc_mbc_data;
@@ -306,6 +309,7 @@ module fv_sch_seq #(
   wire                nbr_in_rdy;
   wire                hpush;  // header enters the three FIFOs
   reg                 disp_ok_q;  // the next MB issued would be dispatched at once
+  reg                 disp2_ok_q;  // and the MB after it too (two free src slots)
   reg                 rt_on_q;  // some real-time channel has CH_CTRL.EN
 
   assign hpush = hv_q && src_in_rdy && rfc_in_rdy && nbr_in_rdy;
@@ -349,9 +353,10 @@ module fv_sch_seq #(
                                           (st_wait_be && ((gcnt_q + 8'd1) >=
                                                           sch_reg_quantum_v[ch_q]))));
   // A best-effort run that would continue past this group while a real-time channel is enabled
-  // holds the group's last MB until src has taken every MB before it and takes MBs (disp_ok_q),
-  // and decides then: a real-time doorbell until that MB's dispatch still ends the run here.
-  wire f_hold = f_glast && !e_run && !cls_q && rt_on_q && !disp_ok_q;
+  // holds the group's last MB until src has taken every MB before it, takes MBs and has two free
+  // slots (disp2_ok_q), and decides then: a real-time doorbell until that MB's dispatch still
+  // ends the run here, and the next group's first MB finds a free src slot when it is issued.
+  wire f_hold = f_glast && !e_run && !cls_q && rt_on_q && !disp2_ok_q;
   wire w_emit = (sq_q == Q_EMIT) && w_in && !w_needqp && (!hv_q || hpush) && !(w_segf && gv_q) &&
                 !f_hold;
   wire w_adv = (sq_q == Q_EMIT) && (w_emit || !w_in);
@@ -800,15 +805,19 @@ module fv_sch_seq #(
   // the rfc and nbr FIFOs have room and src takes a command now: the next MB would go to src as
   // soon as the sequencer issues it. The frame start engine commits a best-effort start only
   // then, and a continuing best-effort run issues its group's last MB only then (f_hold), so
-  // that each best-effort decision is taken where its MB is dispatched. rt_on_q: a real-time
-  // channel is enabled.
+  // that each best-effort decision is taken where its MB is dispatched. disp2_ok_q adds two free
+  // src slots for the held MB and the next group's first MB. rt_on_q: a real-time channel is
+  // enabled.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      disp_ok_q <= 1'b0;
-      rt_on_q   <= 1'b0;
+      disp_ok_q  <= 1'b0;
+      disp2_ok_q <= 1'b0;
+      rt_on_q    <= 1'b0;
     end else begin
       disp_ok_q <= !hv_q && (src_lvl == 3'd0) && rfc_in_rdy && nbr_in_rdy && sch_src_mbc_ready;
-      rt_on_q   <= ((sch_reg_ch_en & sch_reg_class) != {NUM_CH{1'b0}});
+      disp2_ok_q <= !hv_q && (src_lvl == 3'd0) && rfc_in_rdy && nbr_in_rdy && sch_src_mbc_ready &&
+                    src_sch_room2;
+      rt_on_q <= ((sch_reg_ch_en & sch_reg_class) != {NUM_CH{1'b0}});
     end
   end
 

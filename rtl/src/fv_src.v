@@ -43,6 +43,7 @@ module fv_src #(
   sch_src_mbc_valid,
   sch_src_mbc_ready,
   sch_src_mbc_data,
+  src_sch_room2,
   src_mem_ar_valid,
   src_mem_ar_ready,
   src_mem_ar_data,
@@ -104,6 +105,7 @@ module fv_src #(
   input wire sch_src_mbc_valid;  // MB command offered
   output wire sch_src_mbc_ready;  // src takes it
   input wire [FV_MBH_W-1:0] sch_src_mbc_data;  // MB header (FV_MBH)
+  output wire src_sch_room2;  // two MB commands in a row would be taken at once (level)
   // Memory-port client src: read requests and data
   output wire src_mem_ar_valid;  // read request offered
   input wire src_mem_ar_ready;  // read request taken
@@ -169,9 +171,18 @@ module fv_src #(
   wire                     src_su_ready;  // set-up free
   wire                     src_hdr_in_ready;
   wire                     src_accept;
+  wire                     src_rq_busy;  // the request engine issues a job
 
   assign sch_src_mbc_ready = (src_used < SLOTS) && src_su_ready && src_hdr_in_ready;
-  assign src_accept        = sch_src_mbc_valid && sch_src_mbc_ready;
+  assign src_accept = sch_src_mbc_valid && sch_src_mbc_ready;
+
+  // Two commands in a row are accepted without waiting for a slot release or for the request
+  // engine: two slots free, set-up free and the request engine idle, so the first command's
+  // job is taken at once and the set-up is free again 7 cycles after its acceptance. sch holds
+  // a continuing best-effort group's last MB for it so that the next group's first MB does not
+  // wait a whole MB fetch behind it.
+  assign src_sch_room2     = (src_used < (SLOTS - 1'b1)) && src_su_ready && src_hdr_in_ready &&
+                             !src_rq_busy;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -289,6 +300,7 @@ module fv_src #(
     .rst_n    (rst_n),
     .job_valid(src_job_valid),
     .job_take (src_job_take),
+    .busy     (src_rq_busy),
     .job_i420 (src_job_i420),
     .job_addr (src_job_addr),
     .job_off  (src_job_off),

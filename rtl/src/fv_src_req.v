@@ -23,6 +23,7 @@ module fv_src_req #(
   // Job (fv_src_setup), with the MB's slot, channel and tag
   input  wire                job_valid,  // job offered
   output wire                job_take,   // job taken at this edge
+  output wire                busy,       // a job is being issued (registered)
   input  wire                job_i420,   // three planes
   input  wire [3*ADDR_W-1:0] job_addr,   // per plane: address of row 0's first valid byte
   input  wire [     3*4-1:0] job_off,    // per plane: byte offset in the first beat
@@ -99,6 +100,7 @@ module fv_src_req #(
   wire rq_job_end = rq_issue && rq_row_end && rq_plast && (rq_row == rq_rlast);
 
   assign job_take = job_valid && (!rq_busy || rq_job_end);
+  assign busy     = rq_busy;
 
   // ---------------------------------------------------------------- job load
   integer p;

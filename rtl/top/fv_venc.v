@@ -398,6 +398,7 @@ module fv_venc #(
   wire [            FV_TAG_N-1:0] sch_ftab_vld;
   wire                            sch_src_mbc_valid;
   wire                            sch_src_mbc_ready;
+  wire                            src_sch_room2;
   wire [            FV_MBH_W-1:0] sch_src_mbc_data;
   wire                            sch_rfc_mbc_valid;
   wire                            sch_rfc_mbc_ready;
@@ -748,6 +749,7 @@ module fv_venc #(
     .sch_src_mbc_valid   (sch_src_mbc_valid),
     .sch_src_mbc_ready   (sch_src_mbc_ready),
     .sch_src_mbc_data    (sch_src_mbc_data),
+    .src_sch_room2       (src_sch_room2),
     .sch_rfc_mbc_valid   (sch_rfc_mbc_valid),
     .sch_rfc_mbc_ready   (sch_rfc_mbc_ready),
     .sch_rfc_mbc_data    (sch_rfc_mbc_data),
@@ -1032,6 +1034,7 @@ module fv_venc #(
     .sch_src_mbc_valid(sch_src_mbc_valid),
     .sch_src_mbc_ready(sch_src_mbc_ready),
     .sch_src_mbc_data (sch_src_mbc_data),
+    .src_sch_room2    (src_sch_room2),
     .src_mem_ar_valid (src_mem_ar_valid),
     .src_mem_ar_ready (src_mem_ar_ready),
     .src_mem_ar_data  (src_mem_ar_data),

@@ -67,6 +67,7 @@ class fv_sch_ut_env;
     vif.err_valid        = 1'b0;
     vif.err_data         = '0;
     for (int s = 0; s < 3; s++) vif.mbc_ready[s] = 1'b0;
+    vif.src_room2      = 1'b0;
     vif.grp_ready      = 1'b0;
     vif.rq_ready       = 1'b0;
     vif.qp_valid       = 1'b0;

@@ -88,6 +88,8 @@ interface fv_sch_ut_if
   logic                         mbc_valid        [3];
   logic                         mbc_ready        [3];
   logic [         FV_MBH_W-1:0] mbc_data         [3];
+  // src would take two MB commands in a row
+  logic                         src_room2;
   // Group-start event
   logic                         grp_valid;
   logic                         grp_ready;

@@ -209,6 +209,8 @@ class fv_sch_ut_pipe;
       else if (stall_len > 0 && $urandom_range(0, 999) < 3) hold[s] = $urandom_range(1, stall_len);
       vif.mbc_ready[s] <= (hold[s] == 0) && ($urandom_range(0, 99) < rdy_pct[s]);
     end
+    // src's free slots are not modelled: two are free whenever src is not stalled
+    vif.src_room2 <= (hold[0] == 0);
     // Group-start events
     if (vif.grp_valid === 1'b1 && vif.grp_ready === 1'b1) sb.grp(vif.grp_data);
     vif.grp_ready <= ($urandom_range(0, 99) < grp_rdy_pct);

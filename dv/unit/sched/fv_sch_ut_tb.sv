@@ -128,6 +128,7 @@ module fv_sch_ut_tb;
     .sch_src_mbc_valid   (sif.mbc_valid[0]),
     .sch_src_mbc_ready   (sif.mbc_ready[0]),
     .sch_src_mbc_data    (sif.mbc_data[0]),
+    .src_sch_room2       (sif.src_room2),
     .sch_rfc_mbc_valid   (sif.mbc_valid[1]),
     .sch_rfc_mbc_ready   (sif.mbc_ready[1]),
     .sch_rfc_mbc_data    (sif.mbc_data[1]),

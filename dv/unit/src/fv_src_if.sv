@@ -13,6 +13,7 @@ interface fv_src_if (
   logic                         mbc_valid;
   logic                         mbc_ready;
   logic [         FV_MBH_W-1:0] mbc_data;
+  logic                         room2;  // src would take two MB commands in a row (unchecked)
   // Memory-port client: read requests and data
   logic                         ar_valid;
   logic                         ar_ready;

@@ -74,6 +74,7 @@ module fv_src_tb;
     .sch_src_mbc_valid(sif.mbc_valid),
     .sch_src_mbc_ready(sif.mbc_ready),
     .sch_src_mbc_data (sif.mbc_data),
+    .src_sch_room2    (sif.room2),
     .src_mem_ar_valid (sif.ar_valid),
     .src_mem_ar_ready (sif.ar_ready),
     .src_mem_ar_data  (sif.ar_data),
