@@ -60,13 +60,17 @@ are not per-frame figures there.
   dispatched) waits for that run's group, beyond the real-time start bound (doc/sched.rst,
   real-time start latency); the doorbell points of the real-time start tests have not hit that
   window. So does a doorbell after a continuing best-effort run's decision: that decision is
-  taken when src takes the group's last MB, and the next group's first MB follows only when src
-  has a free slot again, about one MB later (155 cycles in
-  ``fv_venc_enc_rt_start_q2_multicam``, which fails for it: below, Missed targets). Closing it
-  needs src to report room for two MB commands, or a decision at the next group's first MB.
+  taken when src takes the group's last MB, which waits until src would take two commands in a
+  row (``src_sch_room2``), and the next group's first MB follows after the group start (14
+  cycles in ``fv_venc_enc_rt_start_q2_multicam`` for IDR frames; for P and B frames also the
+  wait for the previous group's belt offset, not measured). The test's doorbells rung after a
+  group's end reach the command processor after that window and are served after the next
+  group, within the bound; none has been rung inside the window.
 - sched: a best-effort run commits only once src has taken the previous run's last MB, and while a
-  real-time channel is enabled a continuing best-effort run issues its group's last MB only then,
-  so at those group boundaries the next group-start event, and with it rfc's belt fill, no longer
+  real-time channel is enabled a continuing best-effort run issues its group's last MB only then
+  and only once src's request engine is idle with two free slots (up to one MB fetch of idle
+  requests in src; at the two such boundaries of ``fv_venc_enc_rt_start_q2_multicam`` the next
+  group ended in the same cycle as with the hold for one slot), so at those group boundaries the next group-start event, and with it rfc's belt fill, no longer
   overlaps the drain of the MB command FIFOs; the cost per boundary has not been measured on its
   own (without an enabled real-time channel a continuing run does not wait).
 - refc: sensor-node B fills need 192 cycles per column with every tile row in the frame and
@@ -325,15 +329,14 @@ one-row slices, multi-camera):
   doorbell, or after the doorbell when none was (bound 1,500, met; at most 171 with the 256x64
   frames of ``fv_venc_enc_rt_start_multicam`` in make test). 512x64 is the largest frame that
   the encoding tests' channel helper holds (128 MBs), not 1280x720.
-- ``fv_venc_enc_rt_start_q2_multicam`` fails (make test; dv/tests.known_fail): four
-  best-effort channels with quantum 2 and two 256x128 IDR frames each (two groups per frame),
-  100-cycle reads, a real-time doorbell in the last MBs of every group but the last. 13 of 15
-  real-time frames start within 154 to 260 cycles of the reference point; the two rung 38 and
-  83 cycles after the end of a frame's first group, when the run had already decided to continue
-  and its next group's first MB was still waiting for src, start 12,834 and 12,824 cycles after
-  their doorbells (bound 1,500; the weakness under sched above), and two points are skipped
-  because those frames were still in flight. Before the continuing run held its group's last MB,
-  eight of its frames missed the bound by about 11,400 cycles.
+- Real-time start latency with quantum 2 (``fv_venc_enc_rt_start_q2_multicam``, make test: four
+  best-effort channels with quantum 2 and two 256x128 IDR frames each, two groups per frame,
+  100-cycle reads, a real-time doorbell in the last MBs of 13 of the 15 groups before the last,
+  none in a group that follows a doorbell rung after the previous group's end, two of them 45
+  and 90 cycles after the end of a frame's first group): T_START at most 260 core
+  cycles after the reference point (bound 1,500, met); the two rung after a group's end come
+  31 and 76 cycles into the continuing run's next group, which starts 14 cycles after the
+  previous group's end, and start 246 and 259 cycles after that group's end.
 - ``make perf``'s regulator measurement ``fv_venc_enc_regul_perf_multicam`` (ten frames on each
   of four channels) passed when run with the -O0 build of the encoding tests (not through
   ``make perf``'s -O1 build; the figures are core cycles and bytes, so they do not depend on

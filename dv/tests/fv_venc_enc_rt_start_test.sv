@@ -25,7 +25,8 @@
 // whole group, half of them in its last 1,500 cycles or just after its end. With +rt_quantum=2
 // (make test): quantum 2 and 256x128 frames (two groups), so that a best-effort run continues
 // past its frame's first group unless a real-time frame waits; a doorbell in the last MBs of
-// every group but the last, which preempts the frame at its first group. Every stream,
+// every group but the last (except a group that follows a doorbell rung after the previous
+// group's end), which preempts the frame at its first group. Every stream,
 // status area and reconstruction is checked as in the other encoding tests (model, ffmpeg).
 // Figures: per real-time frame the doorbell, the group in progress, T_START, doorbell to
 // T_START and T_START minus the bound's reference point; the worst against 1,500.
@@ -137,9 +138,15 @@ class fv_venc_enc_rt_start_test #(
     n_grp                  = NumBe * be_frames * (be_h / 64);
     if (quantum > 1) begin
       // Two groups per frame: the first group of a frame ends its run only when a real-time
-      // frame waits, so doorbells in its last MBs test a run that would continue.
+      // frame waits, so doorbells in its last MBs test a run that would continue. A doorbell
+      // rung after a group's last MB (63 + d) reaches the command processor once a continuing
+      // run's next group is in progress, so that frame waits for the next group and no point is
+      // planned in that group.
       int ks[8] = '{57, 61, 59, 63, 62, 54, 60, 32};
-      for (int g = 0; g < n_grp - 1; g++) add_point(g, ks[g%8], (ks[g%8] == 63) ? 20 * (g % 3) : 0);
+      for (int g = 0; g < n_grp - 1; g++) begin
+        if (g > 0 && ks[(g-1)%8] == 63) continue;
+        add_point(g, ks[g%8], (ks[g%8] == 63) ? 20 * (g % 3) : 0);
+      end
     end else if (!perf) begin
       // The last MBs of a group are dispatched about 200 to 250 cycles apart: MB 54 is about
       // 2,000 cycles before the group's end, MB 57 to 62 in its last 1,500 cycles, where the
