@@ -489,14 +489,14 @@ setup at the slow corner, hold at the fast corner:
   of mc's loads (the write enables of mc's 45 response-buffer macros) unbuffered (1,454 ps).
   mc now registers the response at its luma read unit's input (doc/mc.rst); fv_mc was
   synthesized again by ``make synth SYNTH_TOP=fv_mc SYNTH_F=rtl/tq/mc.f
-  SYNTH_SDC=syn/fv_unit.sdc`` and its netlist, with the fv_tq_mb netlist above, put in place of
-  the run's; the OpenSTA and summary steps of syn/fv_synth.py then timed the assembled design
+  SYNTH_SDC=syn/fv_unit.sdc`` and its netlist, with the fv_tq_mb and fv_fme netlists of their
+  own runs (this list), put in place of the run's; the OpenSTA and summary steps of syn/fv_synth.py then timed the assembled design
   with syn/fv_venc.sdc (the other units' netlists not synthesized again: a run's stamp covers
   every source of the configuration): core_clk +23.2 ps (inside dbf, its state to a
   line-buffer address), axi_aclk +1,389.2 ps (m_axi_rvalid to the R FIFO), PCLK +6,036.9 ps, no
   violating endpoint among the worst 2,000 of each path group. Every crossing constraint found
   its registers and no path between two domains runs outside the crossing cells. The RTL of md,
-  nal, dbf, sched, mem, rc and fme changed after those netlists and is not in that timing.
+  nal, dbf, sched, src, mem and rc changed after those netlists and is not in that timing.
 - Assembled design, hold (fast corner): misses at core_clk -22.0 ps (14,137 endpoints, every one
   a register into a fakeram or fakeregfile input: the macros' 50 ps hold time is above a
   flip-flop's clock-to-output), axi_aclk -5.8 ps (803 endpoints, AXI input ports such as

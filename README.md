@@ -14,9 +14,10 @@ reference model, and ffmpeg's decode of each stream with the reconstruction. Top
 cover CBR and VBR rate control, the per-channel regulators and AxQOS, SLVERR and DECERR on one
 channel's reads and writes while another codes, per-channel abort (also of a slice larger than
 its ring, and between a slice's last ring write and its slice-table record), soft reset, test
-mode, the real-time start latency with four loaded best-effort channels, and preemption of
-best-effort frames by real-time ones (`fv_venc_enc_rt_start_q2_multicam`, which still fails on
-its start-latency bound: `doc/known-issues.rst`).
+mode, the real-time start latency with four loaded best-effort channels, and the preemption of
+best-effort IDR frames by real-time ones and their resumption, bit-exact
+(`fv_venc_enc_rt_start_q2_multicam`); the preemption of P and B frames is not yet exercised at
+the top level.
 
 ## Block diagram
 
@@ -119,6 +120,7 @@ each row:
 | Slice-done latency from the last MB's coarse-search entry (target 2,500) | worst I 4,070 and P 1,770: missed | default | `make perf` (`fv_venc_enc_perf_multicam`) |
 | Slice-done latency from the last MB's coarse-search entry (target 2,500) | worst I 5,128 and P 2,046: missed | 100-cycle | `make perf` (`fv_venc_enc_perf_lat100_multicam`) |
 | Real-time start, doorbell to first MB dispatch after the end of the best-effort group in progress (target 1,500), four best-effort channels of 512x64 frames, quantum 1 | worst 310 | 100-cycle | `make perf` (`fv_venc_enc_rt_start_perf_multicam`) |
+| Real-time start as above, best-effort runs of quantum 2 (two groups each, preempted at a group boundary) | worst 260 | 100-cycle | `make test` (`fv_venc_enc_rt_start_q2_multicam`) |
 | Regulators, fullest 10,000-cycle window of four channels against the byte budget (target within 5%) | 100.31%, 101.12%, 102.12%, 101.82% (CH_REG_RATE 176, 224, 288, 352) | ideal | `make perf` (`fv_venc_enc_regul_perf_multicam`) |
 | Regulators, noisy frames, every 10,000-cycle window (target at most 105%) | fullest 104.26%, 103.31%, 97.99%, 87.85% | ideal | `make test` (`fv_venc_enc_regwin_multicam`) |
 | Memory port, R and W beats per AXI cycle without backpressure | 1.0000 and 1.0000 | unit bench | `make test` (`fv_mem_128`) |
@@ -136,34 +138,34 @@ the programmed rate (170 instead of 176 at 176, doc/mem.rst), so that a maximal 
 ### Synthesis (ASAP7, multi-camera, `make synth`)
 
 Cells, flip-flops and memory macros of each unit's ORFS netlist, synthesized with the parameters
-of its instance, from `build/synth/multicam/summary.txt` of the last (incomplete) run; cells
-are standard cells, flip-flops included, macros excluded. The registers above 4 Kbit that stay
-in flip-flops (`make ff-arrays`) are listed in `doc/known-issues.rst`. That run synthesized the
-RTL as it was before the packer's beat-wide datapath and the memory port's and command
-processor's latest changes: the `fv_nal`, `fv_mem_port`, `fv_sch_regs` and `fv_sch_cmd` rows are
-of the earlier RTL (`fv_nal` on its own now: 43,454 cells, worst slack +272.0 ps, `make synth
-SYNTH_TOP=fv_nal SYNTH_F=rtl/ec/nal.f SYNTH_SDC=syn/fv_unit.sdc`).
+of its instance (cells are standard cells, flip-flops included, macros excluded). The netlists
+are those of a complete bottom-up `make synth` run of the tree before the latest RTL changes,
+with `fv_mc`, `fv_fme` and `fv_tq_mb` synthesized again after their timing changes (`make synth
+SYNTH_TOP=<unit> SYNTH_F=<file list> SYNTH_SDC=syn/fv_unit.sdc`) and put in place of the run's;
+the RTL of md, nal, dbf, sched, src, mem and rc changed after those netlists and is not in these
+figures (`doc/known-issues.rst`, timing). The registers above 4 Kbit that stay in flip-flops
+(`make ff-arrays`) are listed in `doc/known-issues.rst`.
 
 | Unit (instance) | Cells | Flip-flops | Macros | Macro bits |
 |---|---|---|---|---|
-| `fv_md` (u_venc.u_pipe.u_md) | not synthesized in the last run | | | |
-| `fv_fme` (u_venc.u_pipe.u_fme) | 394,378 | 50,739 | 102 | 155,392 |
+| `fv_md` (u_venc.u_pipe.u_md) | 970,271 | 114,632 | 4 | 24,576 |
+| `fv_fme` (u_venc.u_pipe.u_fme) | 396,853 | 52,837 | 102 | 155,392 |
 | `fv_ime` (u_venc.u_pipe.u_ime) | 123,111 | 16,900 | 0 | 0 |
 | `fv_rfn` (u_venc.u_pipe.u_rfn) | 150,899 | 21,569 | 0 | 0 |
-| `fv_rfc` (u_venc.u_pipe.u_rfc) | not synthesized in the last run | | | |
-| `fv_tq_mb` (u_venc.u_pipe.u_tq) | not synthesized in the last run | | | |
-| `fv_mc` (u_venc.u_pipe.u_mc) | not synthesized in the last run | | | |
-| `fv_dbf` (u_venc.u_pipe.u_dbf) | not synthesized in the last run | | | |
-| `fv_vlc` (u_venc.u_pipe.u_vlc) | not synthesized in the last run | | | |
-| `fv_nal` (u_venc.u_pipe.u_nal) | 36,547 | 5,617 | 4 | 24,576 |
+| `fv_rfc` (u_venc.u_pipe.u_rfc) | 452,997 | 75,854 | 128 | 1,048,576 |
+| `fv_tq_mb` (u_venc.u_pipe.u_tq) | 137,669 | 13,182 | 11 | 31,936 |
+| `fv_mc` (u_venc.u_pipe.u_mc) | 88,074 | 14,359 | 53 | 115,392 |
+| `fv_dbf` (u_venc.u_pipe.u_dbf) | 92,222 | 8,962 | 38 | 294,912 |
+| `fv_vlc` (u_venc.u_pipe.u_vlc) | 45,218 | 7,829 | 2 | 16,384 |
+| `fv_nal` (u_venc.u_pipe.u_nal) | 43,446 | 5,751 | 8 | 30,464 |
 | `fv_nbr` (u_venc.u_pipe.u_nbr) | 68,420 | 14,030 | 16 | 131,072 |
-| `fv_mem_port` (u_venc.u_mem_port) | 110,028 | 20,976 | 27 | 39,744 |
-| `fv_sch_regs` (u_venc.u_sch_regs) | 37,171 | 7,495 | 0 | 0 |
-| `fv_sch_cmd` (u_venc.u_sch_cmd) | 73,658 | 14,040 | 2 | 8,192 |
+| `fv_mem_port` (u_venc.u_mem_port) | 118,068 | 21,092 | 27 | 39,744 |
+| `fv_sch_regs` (u_venc.u_sch_regs) | 37,039 | 7,495 | 0 | 0 |
+| `fv_sch_cmd` (u_venc.u_sch_cmd) | 73,460 | 14,040 | 2 | 8,192 |
 | `fv_src` (u_venc.u_src) | 30,230 | 4,589 | 4 | 32,768 |
 | `fv_rc` (u_venc.u_rc) | 18,655 | 2,454 | 2 | 16,384 |
 | top level (reset synchronizers, wiring) | 26 | 8 | 0 | 0 |
-| **total of the synthesized units** | 1,043,123 | 158,417 | 157 | 408,128 |
+| **total** | 2,846,658 | 395,583 | 397 | 1,945,792 |
 
-The timing of each unit synthesized on its own is listed in `doc/known-issues.rst`, each with its
-`make synth SYNTH_TOP=...` command.
+The timing of each unit synthesized on its own and of the assembled design, with the SDC's port
+delays, drive, load and clock uncertainty, is listed in `doc/known-issues.rst`.
