@@ -129,7 +129,7 @@ each row:
 | Deblocking, cycles per MB (budget 200) | 126.7 | unit bench | `make test` (`fv_dbf`) |
 | Mutants killed | 29 of 30, 1 waived | | `make mutants` |
 | `.ci/run` wall time on a clean clone, two cores / six cores (`taskset`) | 3,323 s / 1,245 s (of an earlier tree, before the tests added since) | | `.ci/run` |
-| Timing of the multi-camera configuration assembled from its unit netlists, syn/fv_venc.sdc | setup at the slow corner: core +23.2, AXI +1,389.2, APB +6,036.9 ps; hold at the fast corner: core -22.0, AXI -5.8, APB -1.5 ps, missed (registers into RAM macros and input ports, before the layout flow's hold repair); no path between two domains outside the crossing cells | | `make synth` netlists, fv_mc, fv_tq_mb re-synthesized, re-timed by its OpenSTA steps (`doc/known-issues.rst`) |
+| Timing of the multi-camera configuration assembled from its unit netlists, syn/fv_venc.sdc | setup at the slow corner: core +23.2, AXI +1,389.2, APB +6,036.9 ps; hold at the fast corner: core -22.0, AXI -5.8, APB -1.5 ps, missed (registers into RAM macros and input ports, before the layout flow's hold repair); no path between two domains outside the crossing cells | | `make synth` netlists (fv_mc, fv_fme, fv_tq_mb synthesized again), re-timed by its OpenSTA steps (`doc/known-issues.rst`) |
 
 Below CH_REG_RATE 299 (multi-camera) or 150 (sensor-node) a regulator gains slightly less than
 the programmed rate (170 instead of 176 at 176, doc/mem.rst), so that a maximal burst fits in the
