@@ -72,12 +72,13 @@ are not per-frame figures there.
   group's end reach the command processor after that window and are served after the next
   group, within the bound; none has been rung inside the window.
 - sched: a best-effort run commits only once src has taken the previous run's last MB, and while a
-  real-time channel is enabled a continuing best-effort run issues its group's last MB only then
-  and only once src's request engine is idle with two free slots (up to one MB fetch of idle
-  requests in src; at the two such boundaries of ``fv_venc_enc_rt_start_q2_multicam`` the next
-  group ended in the same cycle as with the hold for one slot), so at those group boundaries the next group-start event, and with it rfc's belt fill, no longer
-  overlaps the drain of the MB command FIFOs; the cost per boundary has not been measured on its
-  own (without an enabled real-time channel a continuing run does not wait).
+  real-time channel is enabled a continuing best-effort run issues its group's last MB only then and
+  only once src's request engine is idle with two free slots (up to one MB fetch of idle requests in
+  src; at the two such boundaries of ``fv_venc_enc_rt_start_q2_multicam`` the next group ended in
+  the same cycle as with the hold for one slot), so at those group boundaries the next group-start
+  event, and with it rfc's belt fill, no longer overlaps the drain of the MB command FIFOs; the cost
+  per boundary has not been measured on its own (without an enabled real-time channel a continuing
+  run does not wait).
 - refc: sensor-node B fills need 192 cycles per column with every tile row in the frame and
   memory streaming at full rate (``fv_rfc_sensor``; 176.7 on average over its B frame), 8 cycles
   under the 200-cycle stage budget; the 180 aimed at is below the 192 beat cycles of the six
@@ -206,16 +207,14 @@ are not per-frame figures there.
 - coverage: the top-level encoding tests miss the switch points (``bin:cg_switch.cp_point.*``;
   nothing samples cg_switch: the top-level environment has no monitor of the scheduler's channel
   switches), accepted in dv/coverage/known_misses.
-- coverage: the encoding tests also miss, accepted in dv/coverage/known_misses: the clamped
-  centers ``bin:cg_center.cp_side.top``,
-  ``bin:cg_center.x_side_cause.bottom_x_frame`` and ``bin:cg_center.x_side_cause.top_x_belt``
-  (the panning tests move left, right and down only; the upward motion of
-  ``fv_venc_enc_ipb_mix_*`` clamps none on the top side). The environment's self-test
-  ``fv_env_sb_cover`` hits them against the model alone. Line and branch coverage of the RTL
-  from ``make test``: 97.6% of lines and 98.7% of branches (``make coverage``, in the six-core
-  clean-clone run of ``.ci/run`` below; the top-level tests on the shared models carry no line
-  points), every unit folder at 93.3% of lines (rtl/ec) and 95.7% of branches (rtl/sched) or
-  more.
+- coverage: the encoding tests also miss, accepted in dv/coverage/known_misses, the clamped center
+  ``bin:cg_center.x_side_cause.bottom_x_frame`` (the panning tests clamp bottom centers by the belt
+  only); the environment's self-test ``fv_env_sb_cover`` hits it against the model alone.
+  ``bin:cg_center.cp_side.top`` and ``bin:cg_center.x_side_cause.top_x_belt`` are hit by
+  ``fv_venc_enc_big_slice_sensor`` (48x32 noise). Line and branch coverage of the RTL from ``make
+  test``: 97.6% of lines and 98.8% of branches (``make coverage``, in the eight-core clean-clone run
+  of ``.ci/run`` of this tree; the top-level tests on the shared models carry no line points), every
+  unit folder at 93.3% of lines (rtl/ec) and 95.8% of branches (rtl/sched) or more.
 - Clamped-center cover points left_x_frame and top_x_frame: not hit by fv_env_sb_cover; the
   model's search does not produce them on its content (reason in dv/tests/fv_env_cov.bins), and
   they are neither shown reachable nor excluded.
@@ -358,12 +357,18 @@ one-row slices, multi-camera):
   codes at 1280x720 bit-exact with the model and ffmpeg; slice-done latency I mean 3,195.8 worst
   4,085 (missed), P mean 1,517.4 worst 1,907, B mean 1,743.2 worst 2,064 (met); cycles per MB I
   185.7, P 224.8, B 259.5 (the B frame alone above 240), 223.3 over the three frames (met).
-- ``fv_venc_enc_perf_group_multicam`` (one-group slices, byte-wide packer): slice-done latency
-  I mean 18,720.8 worst 19,930, P mean 1,863.5 worst 2,619 (both missed); bit-exact.
-- ``fv_venc_enc_perf_frame_multicam`` (frame slices on a real-time channel, byte-wide packer):
-  slice-done latency I 8,311, P 2,615 (both missed); bit-exact.
-- The group and frame perf tests above have not been run with the beat-wide packer: their
-  figures are those of the byte-wide packer.
+- ``fv_venc_enc_perf_group_multicam`` (one-group slices): slice-done latency I mean 3,365.8
+  worst 4,044 (missed), P mean 1,708.5 worst 1,790 (met); 205.2 core cycles per MB; bit-exact.
+- ``fv_venc_enc_perf_frame_multicam`` (frame slices on a real-time channel): slice-done latency
+  I 4,031 (missed), P 1,735 (met); 205.1 core cycles per MB; bit-exact.
+- ``make perf`` on this tree (every line of dv/tests_perf.list, one run, 20 December): the
+  figures above and below stand within 0.2 cycles per MB and a few tens of cycles of latency:
+  ``fv_venc_enc_perf_multicam`` 205.3 (I 185.7, P 224.9), slice-done I worst 4,070, P worst
+  1,787; ``fv_venc_enc_perf_b_multicam`` 223.2 (B 259.3); ``fv_venc_enc_perf_lat100_multicam``
+  232.5 (I 202.2, P 262.8), slice-done I worst 5,128, P worst 2,046;
+  ``fv_venc_enc_perf_b_lat100_multicam`` 247.1 (P 262.8, B 276.4), I worst 5,068;
+  ``fv_venc_enc_rt_start_perf_multicam`` worst 321; ``fv_venc_enc_regul_perf_multicam``
+  100.31%, 101.12%, 101.83%, 101.82%; ``fv_venc_enc_perf_sensor`` 441.5 (no sensor-node target).
 - At a 100-cycle read latency (100 AXI cycles from the AR transfer to its first R beat, no
   back-pressure), ``fv_venc_enc_lat100_multicam`` (make test; 512x64, 32 x 4 MBs, one-row
   slices, panning texture, IDR, P, B; steady state from the luma tile writes of the middle half
@@ -424,7 +429,7 @@ one-row slices, multi-camera):
   channels of three 512x64 IDR frames each, one group per frame, quantum 1, reads answered 100
   AXI cycles after their AR handshake, a 32x32 real-time frame rung at a seeded point of each of
   the 12 groups: five in the middle, six in the group's last 1,500 cycles, one between groups):
-  T_START at most 310 core cycles after the end of the best-effort group in progress at the
+  T_START at most 321 core cycles after the end of the best-effort group in progress at the
   doorbell, or after the doorbell when none was (bound 1,500, met; at most 171 with the 256x64
   frames of ``fv_venc_enc_rt_start_multicam`` in make test). 512x64 is the largest frame that
   the encoding tests' channel helper holds (128 MBs), not 1280x720.
@@ -438,7 +443,7 @@ one-row slices, multi-camera):
   previous group's end, and start 246 and 259 cycles after that group's end.
 - ``make perf``'s regulator measurement ``fv_venc_enc_regul_perf_multicam`` (ten frames on each
   of four channels, CH_REG_DEPTH 64), run alone through ``dv/tests_perf.list`` (``make perf``'s
-  -O1 build): fullest 10,000-core-cycle windows 100.31%, 101.12%, 102.12% and 101.82% of the
+  -O1 build): fullest 10,000-core-cycle windows 100.31%, 101.12%, 101.83% and 101.82% of the
   budgets (CH_REG_RATE 176, 224, 288, 352).
 - Regulators (``fv_venc_enc_regul_multicam``, make test, two frames on each of four channels,
   CH_REG_DEPTH 64): the fullest 10,000-core-cycle window of each channel held 100.31%, 101.12%,
@@ -485,18 +490,18 @@ setup at the slow corner, hold at the fast corner:
   still use the earlier fv_fme netlist. The sensor-node configuration is not synthesized.
 - Assembled design, setup (slow corner): with the netlists above, core_clk missed by -304.0 ps
   (-204.0 ps with the previous SDC) at 12 endpoints, all from rfc's belt read valid
-  (u_rfc/u_bank.s6_v_q[2]) into mc's luma read (u_mc/u_lrd): rfc's output inverter drove 225 fF
-  of mc's loads (the write enables of mc's 45 response-buffer macros) unbuffered (1,454 ps).
-  mc now registers the response at its luma read unit's input (doc/mc.rst); fv_mc was
-  synthesized again by ``make synth SYNTH_TOP=fv_mc SYNTH_F=rtl/tq/mc.f
-  SYNTH_SDC=syn/fv_unit.sdc`` and its netlist, with the fv_tq_mb and fv_fme netlists of their
-  own runs (this list), put in place of the run's; the OpenSTA and summary steps of syn/fv_synth.py then timed the assembled design
-  with syn/fv_venc.sdc (the other units' netlists not synthesized again: a run's stamp covers
-  every source of the configuration): core_clk +23.2 ps (inside dbf, its state to a
-  line-buffer address), axi_aclk +1,389.2 ps (m_axi_rvalid to the R FIFO), PCLK +6,036.9 ps, no
-  violating endpoint among the worst 2,000 of each path group. Every crossing constraint found
-  its registers and no path between two domains runs outside the crossing cells. The RTL of md,
-  nal, dbf, sched, src, mem and rc changed after those netlists and is not in that timing.
+  (u_rfc/u_bank.s6_v_q[2]) into mc's luma read (u_mc/u_lrd): rfc's output inverter drove 225 fF of
+  mc's loads (the write enables of mc's 45 response-buffer macros) unbuffered (1,454 ps). mc now
+  registers the response at its luma read unit's input (doc/mc.rst); fv_mc was synthesized again by
+  ``make synth SYNTH_TOP=fv_mc SYNTH_F=rtl/tq/mc.f SYNTH_SDC=syn/fv_unit.sdc`` and its netlist, with
+  the fv_tq_mb and fv_fme netlists of their own runs (this list), put in place of the run's; the
+  OpenSTA and summary steps of syn/fv_synth.py then timed the assembled design with syn/fv_venc.sdc
+  (the other units' netlists not synthesized again: a run's stamp covers every source of the
+  configuration): core_clk +23.2 ps (inside dbf, its state to a line-buffer address), axi_aclk
+  +1,389.2 ps (m_axi_rvalid to the R FIFO), PCLK +6,036.9 ps, no violating endpoint among the worst
+  2,000 of each path group. Every crossing constraint found its registers and no path between two
+  domains runs outside the crossing cells. The RTL of md, nal, dbf, sched, src, mem and rc changed
+  after those netlists and is not in that timing.
 - Assembled design, hold (fast corner): misses at core_clk -22.0 ps (14,137 endpoints, every one
   a register into a fakeram or fakeregfile input: the macros' 50 ps hold time is above a
   flip-flop's clock-to-output), axi_aclk -5.8 ps (803 endpoints, AXI input ports such as
@@ -555,26 +560,20 @@ Checks not yet run
   (tb_fv_venc_reset; two of the four whole-encoder builds of ``make test``): it drives the AXI
   response payloads at random while their valids stay low, where tb_fv_venc_top serves the AXI
   port with the memory agent, and the test class is written against that harness's interface.
-- CI time: ``.ci/run`` (make lint test elab coverage formal mutants) on clean clones of this
-  tree, two runs side by side on the eight-core machine, each pinned with ``taskset``: on two
-  cores (``taskset -c 0,1``) 3,323 s (55 minutes: lint 94 s, test 2,398 s with 159 passed, 0
-  failed and 7 known failures, elab 92 s, coverage 2 s, formal 2 s, mutants 732 s), under the
-  60-minute bound for two cores with 5 minutes to spare; on six cores (``taskset -c 2-7``)
-  1,245 s (21 minutes: lint 93 s, test 815 s, elab 81 s, coverage 2 s, formal 2 s, mutants
-  248 s), under the half-hour aim of the requirements. Both used 5,290 to 5,360 s of user CPU
-  time. The two-core run was of the tree before its last documentation commit (which also took
-  ``fv_venc_enc_soft_rst_multicam`` off the known failures; it passed in both runs), and its
-  first minutes shared the machine with a run of the top-level tests. New top-level tests add
-  to the two-core time, whose margin is small.
-- Top-level test times (``make test`` in the six-core run above): the 37 tests on the shared
-  models take 556 s of run time together; the longest are ``fv_venc_enc_ipb_mix_sensor`` 49 s,
-  ``fv_venc_regs_multicam`` 48 s (every register of eight channels through the APB port at the
+- CI time: ``.ci/run`` (make lint test elab coverage formal mutants) on a clean clone of this
+  tree on the eight-core machine, with a ``make perf`` run of another clone (three jobs) beside
+  it for its first ten minutes: 774 s (lint 53 s, test 492 s with 182 passed, 0 failed and 7
+  known failures, elab 60 s, coverage 1 s, formal 1 s, mutants 167 s with 29 killed and 1
+  waived), under the half-hour aim of the requirements. Not measured on this tree: a run on two
+  cores (an earlier tree, with fewer tests, took 3,323 s there).
+- Top-level test times (``make test`` in a six-core run of an earlier tree): the 37 tests on the
+  shared models take 556 s of run time together; the longest are ``fv_venc_enc_ipb_mix_sensor`` 49
+  s, ``fv_venc_regs_multicam`` 48 s (every register of eight channels through the APB port at the
   stated PCLK, its check's content) and ``fv_venc_enc_rc_multicam`` 40 s. The two shared models
-  built in 213 s (multi-camera) and 186 s (sensor-node), the reset smoke tests' builds in 172 s
-  and 160 s. No test's content was cut: the time goes to the whole encoder's per-cycle
-  evaluation, which the shared models run at -O1 without line points. The longest unit tests
-  (build included) are ``fv_md_multicam`` 147 s, ``fv_md_sensor`` 141 s and
-  ``fv_md_multicam_b8bi`` 134 s.
+  built in 213 s (multi-camera) and 186 s (sensor-node), the reset smoke tests' builds in 172 s and
+  160 s. No test's content was cut: the time goes to the whole encoder's per-cycle evaluation, which
+  the shared models run at -O1 without line points. The longest unit tests (build included) are
+  ``fv_md_multicam`` 147 s, ``fv_md_sensor`` 141 s and ``fv_md_multicam_b8bi`` 134 s.
 - Test runner memory bound: peak resident sizes (largest process, /usr/bin/time -v and the
   runner's own count) of a whole-encoder build 1,209 MB (shared multi-camera model at -O1;
   1,094 MB at -O0) and 2,218 MB for the reset smoke test's build with line points, of a

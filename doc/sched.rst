@@ -388,31 +388,30 @@ the slice's first); QP is the row's answer; STG the row's slot; BTOP the segment
 Slices: one row (every row starts a slice), one group (row 0 of every group) or the frame (row
 0 of the frame). SLC_LAST marks the last MB of the slice in coding order.
 
-Run end. A run ends after the frame's last MB. A best-effort run also ends after the last MB
-of a group when a real-time frame waits (``st_wait_rt``, from its doorbell), or when its
-groups in this run reach the quantum and another best-effort frame waits (a pre-checked
-descriptor or a preempted frame). The decision is taken when the group's last MB is issued
-into the header register. While a real-time channel is enabled (CH_CTRL.EN and CH_CLASS
-real-time), a best-effort run that would continue holds its group's last MB until every MB
-before it has been taken by src, src takes commands and src would take two commands in a row
-(``src_sch_room2``: two free source slots, src's set-up free and its request engine idle), so
-that the decision is taken where that MB is dispatched and the next group's first MB is taken
-by src as soon as the sequencer issues it (at the earliest 7 cycles after the last MB), not
-one MB fetch later. The cost is src's request engine idle for up to one MB fetch at such a
-group boundary. When the run ends before the frame does, the frame is *preempted*
-(CH_STATUS.PREEMPTED), its next group row and position are kept per channel, and it becomes a
-candidate for resumption. Real-time runs are never preempted. An aborted run (``sch_abort`` of
-its tag) ends at the last MB of its current group (the group whose slots are assigned; an
-abort before a group start ends the run at the last MB of the next group), flagged FRM_LAST,
-RUN_LAST, GRP_LAST and SLC_LAST, so that every unit sees the end of the run. The group is
-completed because every staging slot assigned at its start must receive a row record: vlc
-writes a row's record only at its ROW_LAST MB (doc/ec.rst, fv_vlc_mb), and the packer frees
-slots in slot order, each after its record (doc/ec.rst, row queue and slice order); a run cut
-inside the group would leave the slots of its unfinished rows without records and stop the
-channel's packing, so the run's RUN_LAST record, and with it the tag's retirement, would never
-come. The group's remaining MBs are coded as usual and discarded by the packer (their writes
-are dropped by mem); the drain costs at most one group of MBs. The run end is reported to fv_sch_ret (``seq_end``, with
-"frame ended" for the last MB or an abort).
+Run end. A run ends after the frame's last MB. A best-effort run also ends after the last MB of a
+group when a real-time frame waits (``st_wait_rt``, from its doorbell), or when its groups in this
+run reach the quantum and another best-effort frame waits (a pre-checked descriptor or a preempted
+frame). The decision is taken when the group's last MB is issued into the header register. While a
+real-time channel is enabled (CH_CTRL.EN and CH_CLASS real-time), a best-effort run that would
+continue holds its group's last MB until every MB before it has been taken by src, src takes
+commands and src would take two commands in a row (``src_sch_room2``: two free source slots, src's
+set-up free and its request engine idle), so that the decision is taken where that MB is dispatched
+and the next group's first MB is taken by src as soon as the sequencer issues it (at the earliest 7
+cycles after the last MB), not one MB fetch later. The cost is src's request engine idle for up to
+one MB fetch at such a group boundary. When the run ends before the frame does, the frame is
+*preempted* (CH_STATUS.PREEMPTED), its next group row and position are kept per channel, and it
+becomes a candidate for resumption. Real-time runs are never preempted. An aborted run
+(``sch_abort`` of its tag) ends at the last MB of its current group (the group whose slots are
+assigned; an abort before a group start ends the run at the last MB of the next group), flagged
+FRM_LAST, RUN_LAST, GRP_LAST and SLC_LAST, so that every unit sees the end of the run. The group is
+completed because every staging slot assigned at its start must receive a row record: vlc writes a
+row's record only at its ROW_LAST MB (doc/ec.rst, fv_vlc_mb), and the packer frees slots in slot
+order, each after its record (doc/ec.rst, row queue and slice order); a run cut inside the group
+would leave the slots of its unfinished rows without records and stop the channel's packing, so the
+run's RUN_LAST record, and with it the tag's retirement, would never come. The group's remaining MBs
+are coded as usual and discarded by the packer (their writes are dropped by mem); the drain costs at
+most one group of MBs. The run end is reported to fv_sch_ret (``seq_end``, with "frame ended" for
+the last MB or an abort).
 
 Belt offsets (fv_sch_d16)
 -------------------------
@@ -434,18 +433,18 @@ Per tag: allocated at run start, with the run's channel; it retires in the cycle
 sequencer's run end and the three done reports (``dbf_sch_done``, ``nbr_sch_done``,
 ``nal_sch_sdn`` with RLAST = 1) have all arrived, one tag per cycle; the table entry is freed.
 
-Per channel, a frame record: started (CH_STATUS.BUSY is the OR of the started record, the
-completion record in its two registered stages and the channel's status write queued or in
-flight in fv_sch_dma; the last falls at the edge where the status write's response advances
-CH_DESC_TAIL, so BUSY never reads 0 before TAIL has moved past the frame), runs in flight, dispatch ended, first
-error cause, bus error details, T_START (the tick of the frame start, replaced by the tick of
-the frame's first MB accepted on the src stream), deadline, RING_END (CH_BS_WR_PTR at the
-frame start, then the WPTR of each published slice), SLICES and BYTES (from the published
-slices), reference tiles (``rfc_sch_fill``, 256 bytes each, copied into CH_REF_BYTES at frame
-end). The frame completes when its dispatch has ended, no run of it is in flight and no slice
-length of it is still in the length steps below; its completion record (code, bus error details,
-BYTE_COUNT = BYTES, SLICES, T_START, T_END = TICK, RING_END, the deadline miss flag) goes to
-fv_sch_dma after two registered stages.
+Per channel, a frame record: started (CH_STATUS.BUSY is the OR of the started record, the completion
+record in its two registered stages and the channel's status write queued or in flight in
+fv_sch_dma; the last falls at the edge where the status write's response advances CH_DESC_TAIL, so
+BUSY never reads 0 before TAIL has moved past the frame), runs in flight, dispatch ended, first
+error cause, bus error details, T_START (the tick of the frame start, replaced by the tick of the
+frame's first MB accepted on the src stream), deadline, RING_END (CH_BS_WR_PTR at the frame start,
+then the WPTR of each published slice), SLICES and BYTES (from the published slices), reference
+tiles (``rfc_sch_fill``, 256 bytes each, copied into CH_REF_BYTES at frame end). The frame completes
+when its dispatch has ended, no run of it is in flight and no slice length of it is still in the
+length steps below; its completion record (code, bus error details, BYTE_COUNT = BYTES, SLICES,
+T_START, T_END = TICK, RING_END, the deadline miss flag) goes to fv_sch_dma after two registered
+stages.
 
 BYTE_COUNT follows doc/formats.rst (status area): the bytes of the frame's published slices,
 SPS and PPS included (they belong to the frame's first slice); a dropped slice (ABT = 1) is
@@ -517,20 +516,20 @@ Real-time start latency
 -----------------------
 
 T_START of a frame is the dispatch of its first MB: the cycle src takes its MB command. A
-best-effort group is in progress from the dispatch of its first MB to the dispatch of its last
-MB; its end is the dispatch of its last MB. At multi-camera the four one-row slices of a group
-are coded together and end with the group. Rule: a real-time frame whose doorbell reaches the
-command processor (its CH_DESC_HEAD copy changes) while a best-effort group is in progress, or
-while none is and no best-effort run has been committed, starts before any further best-effort
-group. The best-effort run ends at the group in progress, for its quantum or because the
-real-time frame already waits when the group's last MB is issued (for a run that would continue,
-that is where the MB is dispatched: run end, above); a best-effort start not yet committed is given up; and the
+best-effort group is in progress from the dispatch of its first MB to the dispatch of its last MB;
+its end is the dispatch of its last MB. At multi-camera the four one-row slices of a group are coded
+together and end with the group. Rule: a real-time frame whose doorbell reaches the command
+processor (its CH_DESC_HEAD copy changes) while a best-effort group is in progress, or while none is
+and no best-effort run has been committed, starts before any further best-effort group. The
+best-effort run ends at the group in progress, for its quantum or because the real-time frame
+already waits when the group's last MB is issued (for a run that would continue, that is where the
+MB is dispatched: run end, above); a best-effort start not yet committed is given up; and the
 real-time run starts once the sequencer has issued that last MB and the real-time descriptor has
-been fetched and checked. Its first MB then follows the group's last MB to src, or, when no
-group is in progress, is dispatched after its descriptor fetch (one read on client desc: 100
-AXI cycles of read latency and the crossings), the start engine's latency, the group-start
-event and the row QP answer. That is well within 1,500 cycles of the end of the best-effort
-group in progress at the doorbell, or of the doorbell when none is in progress.
+been fetched and checked. Its first MB then follows the group's last MB to src, or, when no group is
+in progress, is dispatched after its descriptor fetch (one read on client desc: 100 AXI cycles of
+read latency and the crossings), the start engine's latency, the group-start event and the row QP
+answer. That is well within 1,500 cycles of the end of the best-effort group in progress at the
+doorbell, or of the doorbell when none is in progress.
 
 Exceptions, listed in doc/known-issues.rst: a doorbell that reaches the command processor after
 a best-effort run's commit (about 12 cycles plus the row QP answer before that run's first MB is
@@ -613,7 +612,7 @@ These figures come from the RTL structure. Measured at the top level
 (``fv_venc_enc_rt_start_multicam``, 100-cycle reads, TIMER_PRESCALE 0): a real-time frame rung
 with no best-effort group in progress is dispatched 171 cycles after its CH_DESC_HEAD write
 completes on APB, and one rung during a group 155 to 170 cycles after src has taken the group's
-last MB (154 to 260 in ``fv_venc_enc_rt_start_q2_multicam``; 196 to 310 with the 512x64 frames
+last MB (154 to 260 in ``fv_venc_enc_rt_start_q2_multicam``; 196 to 321 with the 512x64 frames
 of ``fv_venc_enc_rt_start_perf_multicam``). In ``fv_venc_enc_rt_start_q2_multicam`` the first
 MB of a continuing best-effort run's next group (IDR frames) is taken by src 14 cycles after
 the previous group's last MB.
@@ -621,18 +620,18 @@ the previous group's last MB.
 Verification
 ------------
 
-The bound checker ``dv/assert/sched/fv_sch_chk.sv`` (bound to fv_sch_cmd by fv_sch_bind.sv)
-asserts the stream rules of every stream the command processor drives, the frame-parameter
-table rules, the MB command order and flags on each stream, each segment's group-start event
-taken by rfc before the segment's first MB is pushed (events may run ahead), at most one row QP
-request open, the staging slot count, the descriptor client's burst shapes and the interrupt
-records; a run starts only on an idle sequencer, a best-effort run commits only with
-``seq_disp_ok`` (a_be_commit), a pre-check never starts one, and a completion record is made
-only for a channel whose slot is full; CH_STATUS.BUSY falls only in a cycle where CH_DESC_TAIL changes (a_busy_tail), and CH_CTRL.EN
-rises only while BUSY is 0 (a_en_rise_idle, the register file's rule 8). Run so
-far: Verilator -Wall and slang lint of both configurations, the Yosys elaboration check, the
-reset tests of both configurations (``dv/tests.list``), and the top-level descriptor-ring test
-of ``dv/tests`` (every descriptor check, NEED_IDR, fetch errors, error capture, a started
-frame), run by hand with this checker bound. The MB sequencer's streams, preemption,
-retirement, d16 and the completion of a frame that ran are not exercised by any test of
-``dv/tests.list``, because no unit takes an MB command at the top level yet.
+The bound checker ``dv/assert/sched/fv_sch_chk.sv`` (bound to fv_sch_cmd by fv_sch_bind.sv) asserts
+the stream rules of every stream the command processor drives, the frame-parameter table rules, the
+MB command order and flags on each stream, each segment's group-start event taken by rfc before the
+segment's first MB is pushed (events may run ahead), at most one row QP request open, the staging
+slot count, the descriptor client's burst shapes and the interrupt records; a run starts only on an
+idle sequencer, a best-effort run commits only with ``seq_disp_ok`` (a_be_commit), a pre-check never
+starts one, and a completion record is made only for a channel whose slot is full; CH_STATUS.BUSY
+falls only in a cycle where CH_DESC_TAIL changes (a_busy_tail), and CH_CTRL.EN rises only while BUSY
+is 0 (a_en_rise_idle, the register file's rule 8). Run so far: Verilator -Wall and slang lint of
+both configurations, the Yosys elaboration check, the reset tests of both configurations
+(``dv/tests.list``), and the top-level descriptor-ring test of ``dv/tests`` (every descriptor check,
+NEED_IDR, fetch errors, error capture, a started frame), run by hand with this checker bound. The MB
+sequencer's streams, preemption, retirement, d16 and the completion of a frame that ran are not
+exercised by any test of ``dv/tests.list``, because no unit takes an MB command at the top level
+yet.

@@ -111,24 +111,24 @@ each row:
 
 | Figure | Value | Memory model | Measured by |
 |---|---|---|---|
-| Core cycles per MB, 1280x720 IDR + P, multi-camera (target 240) | 205.2 (I 185.7, P 224.7) | default | `make perf` (`fv_venc_enc_perf_multicam`) |
-| Core cycles per MB, 1280x720 IDR + P, multi-camera (target 240) | 232.6 (I 202.2, P 263.0: the P frame alone missed) | 100-cycle | `make perf` (`fv_venc_enc_perf_lat100_multicam`) |
-| Core cycles per MB, 1280x720 I, P, then the B frame between them (target 240) | 223.3 over the three (B 259.5: the B frame alone missed) | default | `make perf` (`fv_venc_enc_perf_b_multicam`) |
-| Core cycles per MB, 1280x720 I, P, then the B frame between them (target 240) | 247.3 over the three: missed (P 263.0, B 276.6) | 100-cycle | `make perf` (`fv_venc_enc_perf_b_lat100_multicam`) |
+| Core cycles per MB, 1280x720 IDR + P, multi-camera (target 240) | 205.3 (I 185.7, P 224.9) | default | `make perf` (`fv_venc_enc_perf_multicam`) |
+| Core cycles per MB, 1280x720 IDR + P, multi-camera (target 240) | 232.5 (I 202.2, P 262.8: the P frame alone missed) | 100-cycle | `make perf` (`fv_venc_enc_perf_lat100_multicam`) |
+| Core cycles per MB, 1280x720 I, P, then the B frame between them (target 240) | 223.2 over the three (B 259.3: the B frame alone missed) | default | `make perf` (`fv_venc_enc_perf_b_multicam`) |
+| Core cycles per MB, 1280x720 I, P, then the B frame between them (target 240) | 247.1 over the three: missed (P 262.8, B 276.4) | 100-cycle | `make perf` (`fv_venc_enc_perf_b_lat100_multicam`) |
 | Core cycles per MB in steady state, 512x64 I, P, B (target 240) | I 197.5, P 200.7, B 206.2 | 100-cycle | `make test` (`fv_venc_enc_lat100_multicam`) |
 | Luma reference bytes per MB, panning P frame, 1280x720 (target 1,100) | 978.5 | default and 100-cycle | `make perf` (`fv_venc_enc_perf_multicam`, `fv_venc_enc_perf_lat100_multicam`) |
-| Slice-done latency from the last MB's coarse-search entry (target 2,500) | worst I 4,070 and P 1,770: missed | default | `make perf` (`fv_venc_enc_perf_multicam`) |
+| Slice-done latency from the last MB's coarse-search entry (target 2,500) | worst I 4,070 and P 1,787: missed | default | `make perf` (`fv_venc_enc_perf_multicam`) |
 | Slice-done latency from the last MB's coarse-search entry (target 2,500) | worst I 5,128 and P 2,046: missed | 100-cycle | `make perf` (`fv_venc_enc_perf_lat100_multicam`) |
-| Real-time start, doorbell to first MB dispatch after the end of the best-effort group in progress (target 1,500), four best-effort channels of 512x64 frames, quantum 1 | worst 310 | 100-cycle | `make perf` (`fv_venc_enc_rt_start_perf_multicam`) |
+| Real-time start, doorbell to first MB dispatch after the end of the best-effort group in progress (target 1,500), four best-effort channels of 512x64 frames, quantum 1 | worst 321 | 100-cycle | `make perf` (`fv_venc_enc_rt_start_perf_multicam`) |
 | Real-time start as above, best-effort runs of quantum 2 (two groups each, preempted at a group boundary) | worst 260 | 100-cycle | `make test` (`fv_venc_enc_rt_start_q2_multicam`) |
-| Regulators, fullest 10,000-cycle window of four channels against the byte budget (target within 5%) | 100.31%, 101.12%, 102.12%, 101.82% (CH_REG_RATE 176, 224, 288, 352) | ideal | `make perf` (`fv_venc_enc_regul_perf_multicam`) |
+| Regulators, fullest 10,000-cycle window of four channels against the byte budget (target within 5%) | 100.31%, 101.12%, 101.83%, 101.82% (CH_REG_RATE 176, 224, 288, 352) | ideal | `make perf` (`fv_venc_enc_regul_perf_multicam`) |
 | Regulators, noisy frames, every 10,000-cycle window (target at most 105%) | fullest 104.26%, 103.31%, 97.99%, 87.85% | ideal | `make test` (`fv_venc_enc_regwin_multicam`) |
 | Memory port, R and W beats per AXI cycle without backpressure | 1.0000 and 1.0000 | unit bench | `make test` (`fv_mem_128`) |
 | Coarse search, cycles per MB, P / B (budget 200) | 111 / 178 (multi-camera), 36 / 62 (sensor-node) | unit bench | `make test` (`fv_ime_multicam`, `fv_ime_sensor`) |
 | Transform and reconstruction, cycles per MB (budget 200) | 109.0 | unit bench | `make test` (`fv_tq_mb`) |
 | Deblocking, cycles per MB (budget 200) | 126.7 | unit bench | `make test` (`fv_dbf`) |
 | Mutants killed | 29 of 30, 1 waived | | `make mutants` |
-| `.ci/run` wall time on a clean clone, two cores / six cores (`taskset`) | 3,323 s / 1,245 s (of an earlier tree, before the tests added since) | | `.ci/run` |
+| `.ci/run` wall time on a clean clone, two cores / six cores (`taskset`) | 774 s on eight cores (lint 53, test 492 with 182 passed, 0 failed and 7 known failures, elab 60, coverage 1, formal 1, mutants 167); earlier trees: 3,323 s on two cores, 1,245 s on six | | `.ci/run` |
 | Timing of the multi-camera configuration assembled from its unit netlists, syn/fv_venc.sdc | setup at the slow corner: core +23.2, AXI +1,389.2, APB +6,036.9 ps; hold at the fast corner: core -22.0, AXI -5.8, APB -1.5 ps, missed (registers into RAM macros and input ports, before the layout flow's hold repair); no path between two domains outside the crossing cells | | `make synth` netlists (fv_mc, fv_fme, fv_tq_mb synthesized again), re-timed by its OpenSTA steps (`doc/known-issues.rst`) |
 
 Below CH_REG_RATE 299 (multi-camera) or 150 (sensor-node) a regulator gains slightly less than
