@@ -60,17 +60,6 @@ are not per-frame figures there.
   different L0_Y and L1_Y buffers that hold copies of the decoder's one reference picture are
   deblocked as two pictures, which differs from the decoder's picture where an L0-only block
   meets an L1-only block.
-- sched: a real-time doorbell that reaches the command processor after a best-effort run's
-  commit (its table write, about 12 cycles plus the row QP answer before that run's first MB is
-  dispatched) waits for that run's group, beyond the real-time start bound (doc/sched.rst,
-  real-time start latency); the doorbell points of the real-time start tests have not hit that
-  window. So does a doorbell after a continuing best-effort run's decision: that decision is
-  taken when src takes the group's last MB, which waits until src would take two commands in a
-  row (``src_sch_room2``), and the next group's first MB follows after the group start (14
-  cycles in ``fv_venc_enc_rt_start_q2_multicam`` for IDR frames; for P and B frames also the
-  wait for the previous group's belt offset, not measured). The test's doorbells rung after a
-  group's end reach the command processor after that window and are served after the next
-  group, within the bound; none has been rung inside the window.
 - sched: a best-effort run commits only once src has taken the previous run's last MB, and while a
   real-time channel is enabled a continuing best-effort run issues its group's last MB only then and
   only once src's request engine is idle with two free slots (up to one MB fetch of idle requests in

@@ -264,7 +264,14 @@ Channel choice (fv_sch_arb)
 A channel is a *candidate* when no soft reset is pending and either (new frame) CTRL.EN and
 CH_CTRL.EN are 1, its slot is full, and it has no frame in flight (started and not yet
 completed, or with its completion record not yet taken by fv_sch_dma, or with a status write
-queued), or (resumption) it has a preempted frame that has no error cause.
+queued), or (resumption) it has a preempted frame that has no error cause. A best-effort channel
+is a candidate only while its next group could start at once (``seq_grp_rdy``, registered, from
+the MB sequencer): for a new frame, none of the channel's staging slots is in use; for a
+resumption, the channel has as many free staging slots as the frame's next group has rows and,
+for a P or B frame, the channel's belt offset d16 is final. So a best-effort run never waits
+before its first group (MB sequencer, run end, below); a best-effort frame that is not ready
+does not count as waiting for the quantum rule (``st_wait_be``) and gives way to every other
+candidate.
 
 Real-time candidates enter a comparator tree with one level per pipeline stage (three levels
 at eight channels, registered candidates in front): two entries compare by the signed 32-bit
@@ -389,29 +396,58 @@ Slices: one row (every row starts a slice), one group (row 0 of every group) or 
 0 of the frame). SLC_LAST marks the last MB of the slice in coding order.
 
 Run end. A run ends after the frame's last MB. A best-effort run also ends after the last MB of a
-group when a real-time frame waits (``st_wait_rt``, from its doorbell), or when its groups in this
+group when a real-time frame waits (``st_wait_rt``, from its doorbell), when its groups in this
 run reach the quantum and another best-effort frame waits (a pre-checked descriptor or a preempted
-frame). The decision is taken when the group's last MB is issued into the header register. While a
-real-time channel is enabled (CH_CTRL.EN and CH_CLASS real-time), a best-effort run that would
-continue holds its group's last MB until every MB before it has been taken by src, src takes
-commands and src would take two commands in a row (``src_sch_room2``: two free source slots, src's
-set-up free and its request engine idle), so that the decision is taken where that MB is dispatched
-and the next group's first MB is taken by src as soon as the sequencer issues it (at the earliest 7
-cycles after the last MB), not one MB fetch later. The cost is src's request engine idle for up to
-one MB fetch at such a group boundary. When the run ends before the frame does, the frame is
-*preempted* (CH_STATUS.PREEMPTED), its next group row and position are kept per channel, and it
-becomes a candidate for resumption. Real-time runs are never preempted. An aborted run
-(``sch_abort`` of its tag) ends at the last MB of its current group (the group whose slots are
-assigned; an abort before a group start ends the run at the last MB of the next group), flagged
-FRM_LAST, RUN_LAST, GRP_LAST and SLC_LAST, so that every unit sees the end of the run. The group is
-completed because every staging slot assigned at its start must receive a row record: vlc writes a
-row's record only at its ROW_LAST MB (doc/ec.rst, fv_vlc_mb), and the packer frees slots in slot
-order, each after its record (doc/ec.rst, row queue and slice order); a run cut inside the group
-would leave the slots of its unfinished rows without records and stop the channel's packing, so the
-run's RUN_LAST record, and with it the tag's retirement, would never come. The group's remaining MBs
-are coded as usual and discarded by the packer (their writes are dropped by mem); the drain costs at
-most one group of MBs. The run end is reported to fv_sch_ret (``seq_end``, with "frame ended" for
-the last MB or an abort).
+frame that is ready, channel choice above), or when its next group cannot start at once and the
+group's last MB cannot wait for it (below). The decision is taken when the group's last MB is
+issued into the header register. A best-effort run that would continue holds that MB, and takes
+the decision again in every cycle it holds it, until the next group can start at once:
+
+* the channel has as many free staging slots as the next group has rows (``g_slots`` of the next
+  group: CH_STG_SLOT_CNT minus the slots assigned and not yet freed);
+* for a P or B frame, the belt offset d16 of this group is final (``d16_ok``, Belt offsets below);
+* while a real-time channel is enabled (CH_CTRL.EN and CH_CLASS real-time), every MB before it
+  has been taken by src, src takes commands and src would take two commands in a row
+  (``src_sch_room2``: two free source slots, src's set-up free and its request engine idle), so
+  that the next group's first MB is taken by src as soon as the sequencer issues it (at the
+  earliest 7 cycles after the last MB), not one MB fetch later; the cost is src's request
+  engine idle for up to one MB fetch at such a group boundary.
+
+A real-time frame that starts to wait while the MB is held, or the quantum rule, therefore ends
+the run at that MB, whatever the slots, the belt offset or the ring of the best-effort channel.
+The hold never waits for itself: the slots it waits for are held by rows whose last MBs have
+been issued (the held MB is the last of its group in coding order, and the packer frees slots
+in slot order, doc/ec.rst), and d16 counts only MBs before the last FV_BELT_AVG_EXCL of the
+group. The one case the held MB's own row blocks is a next group that needs every slot of the
+channel (CH_STG_SLOT_CNT minus one below the next group's rows: COUNT = 4 and a four-row group):
+there the run ends at the group when the slots are not free at the decision, and the frame is
+preempted and resumes when they are (channel choice above). Once a best-effort run has continued
+past a group, its next group starts at once: the group-start event follows the last MB after
+4 cycles (GCALC, GBT, GSEND) and the group's first MB after the row QP answer. A real-time run
+waits for its slots and belt offset in the group wait as before (it is never preempted).
+
+When the run ends before the frame does, the frame is *preempted* (CH_STATUS.PREEMPTED), its
+next group row and position are kept per channel, with its frame type and H_mb - 1 for the
+readiness of its next group (``seq_grp_rdy``), and it becomes a candidate for resumption.
+Real-time runs are never preempted. An aborted run (``sch_abort`` of its tag) ends at the last MB
+of its current group (the group whose slots are assigned; an abort before a group start ends the
+run at the last MB of the next group), flagged FRM_LAST, RUN_LAST, GRP_LAST and SLC_LAST, so that
+every unit sees the end of the run. The group is completed because every staging slot assigned at
+its start must receive a row record: vlc writes a row's record only at its ROW_LAST MB
+(doc/ec.rst, fv_vlc_mb), and the packer frees slots in slot order, each after its record
+(doc/ec.rst, row queue and slice order); a run cut inside the group would leave the slots of its
+unfinished rows without records and stop the channel's packing, so the run's RUN_LAST record, and
+with it the tag's retirement, would never come. The group's remaining MBs are coded as usual and
+discarded by the packer (their writes are dropped by mem); the drain costs at most one group of
+MBs. The run end is reported to fv_sch_ret (``seq_end``, with "frame ended" for the last MB or an
+abort).
+
+Group readiness (``seq_grp_rdy``, one bit per channel, registered): 1 for a channel without a
+preempted frame when none of its staging slots is in use; for a channel with a preempted frame,
+when CH_STG_SLOT_CNT minus its slots in use is at least the rows of the frame's next group
+(``min(4, H_mb - next group row)``) and, for a P or B frame, ``d16_ok`` of the channel is 1. The
+bound checker asserts that a best-effort run in the group wait always has its slots and belt
+offset (``a_be_gwait``), so that it leaves the wait in the next cycle.
 
 Belt offsets (fv_sch_d16)
 -------------------------
@@ -516,32 +552,30 @@ Real-time start latency
 -----------------------
 
 T_START of a frame is the dispatch of its first MB: the cycle src takes its MB command. A
-best-effort group is in progress from the dispatch of its first MB to the dispatch of its last MB;
-its end is the dispatch of its last MB. At multi-camera the four one-row slices of a group are coded
-together and end with the group. Rule: a real-time frame whose doorbell reaches the command
-processor (its CH_DESC_HEAD copy changes) while a best-effort group is in progress, or while none is
-and no best-effort run has been committed, starts before any further best-effort group. The
-best-effort run ends at the group in progress, for its quantum or because the real-time frame
-already waits when the group's last MB is issued (for a run that would continue, that is where the
-MB is dispatched: run end, above); a best-effort start not yet committed is given up; and the
+best-effort group is in progress from its run's commit (the table write of a best-effort start)
+or a continuing run's decision (the issue of the previous group's last MB) to the dispatch of its
+last MB; its end is the dispatch of its last MB. At multi-camera the four one-row slices of a
+group are coded together and end with the group. Rule: a real-time frame whose doorbell reaches
+the command processor (its CH_DESC_HEAD copy changes) while a best-effort group is in progress,
+or while none is and no best-effort run has been committed, starts before any further
+best-effort group. The best-effort run ends at the group in progress, for its quantum or because
+the real-time frame already waits when the group's last MB is issued (for a run that would
+continue, that is where the MB is dispatched, or later while it is held for the next group's
+slots or belt offset: run end, above); a best-effort start not yet committed is given up; and the
 real-time run starts once the sequencer has issued that last MB and the real-time descriptor has
 been fetched and checked. Its first MB then follows the group's last MB to src, or, when no group is
 in progress, is dispatched after its descriptor fetch (one read on client desc: 100 AXI cycles of
 read latency and the crossings), the start engine's latency, the group-start event and the row QP
-answer. That is well within 1,500 cycles of the end of the best-effort group in progress at the
-doorbell, or of the doorbell when none is in progress.
-
-Exceptions, listed in doc/known-issues.rst: a doorbell that reaches the command processor after
-a best-effort run's commit (about 12 cycles plus the row QP answer before that run's first MB is
-dispatched) waits for that run's group; and one after a continuing best-effort run's decision,
-which is taken when src takes the group's last MB, waits for the next group, whose first MB
-follows after the group start (staging slots, for P and B frames the previous group's belt
-offset, the belt tops, the group-start event and the row QP answer; src has a free slot for it):
-for that interval no best-effort group is in progress, and the bound is missed. The top-level tests
-``fv_venc_enc_rt_start_multicam`` (quantum 1, one-group frames) and
-``fv_venc_enc_rt_start_q2_multicam`` (quantum 2, two-group frames) check the bound with four
-best-effort channels and 100-cycle reads; ``make perf`` measures it
-(``fv_venc_enc_rt_start_perf_multicam``).
+answer. A best-effort run is committed, or continued past a group, only when that group can start
+at once, so the interval between a commit or a continuing decision and the group's first MB is
+fixed (about 12 cycles plus the row QP answer after a commit, 4 cycles plus the answer after a
+decision), and a real-time frame rung in it waits for that one group. That is well within the
+current one-row slice plus 1,500 cycles of the doorbell. The top-level tests
+``fv_venc_enc_rt_start_multicam`` (quantum 1, one-group frames),
+``fv_venc_enc_rt_start_q2_multicam`` (quantum 2, two-group frames) and
+``fv_venc_enc_rt_held_ring_*`` (a best-effort channel whose bitstream ring stays full, so that
+its next group's staging slots do not come free) check the bound with 100-cycle reads; ``make
+perf`` measures it (``fv_venc_enc_rt_start_perf_multicam``).
 
 Context state
 -------------
