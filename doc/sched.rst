@@ -280,7 +280,11 @@ deadlines lie within 2^31 ticks of each other; ties go to the lower channel. The
 to four cycles old (``1 + log2`` of the padded channel count). Best-effort candidates are served
 by ``fv_arb_rr``: the grant (registered) is the next best-effort candidate after the one served
 last; ``arb_be_take`` moves the pointer. The weight is CH_WRR_WEIGHT.QUANTUM, a number of
-groups per turn, counted by the sequencer (below). A real-time candidate always goes before a
+groups per turn, counted by the sequencer (below). A turn also ends at a group whose next group
+cannot start at once and cannot be waited for (run end, below): a best-effort channel with
+CH_STG_SLOT_CNT 4 ends its run at every four-row group whose next group has four rows, so its
+turn is one group whatever its quantum, and software that wants the quantum honoured gives the
+channel at least five slots. A real-time candidate always goes before a
 best-effort one. NUM_CH is checked at elaboration (1 to 8).
 
 Frame start and descriptor checks (fv_sch_start)
@@ -636,7 +640,8 @@ Latencies (core cycles)
 * choice to table write: 1 + beats read (6 at 128 bits, 12 at 64 bits) + 4; the entry's valid
   bit rises two cycles after the write, in the cycle of the run start;
 * run start to the first group-start event: about 5 (slot wait, belt top steps); to the first
-  row QP request one more; QP answer to the first MB command on the streams: about 3 (header
+  row QP request one more; a continuing best-effort run's group last MB (its issue into the
+  header register) to the next group-start event: 4 (GCALC, GBT, GSEND); QP answer to the first MB command on the streams: about 3 (header
   register, FIFO); then one MB per cycle at most, each row start waiting for its QP answer;
 * failing descriptor: choice to completion record 1 + beats + 4, record to AW request 2, write
   response to TAIL 1, to the interrupt record about 3 more;
