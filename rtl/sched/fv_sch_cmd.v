@@ -5,7 +5,9 @@
 //   sequencer (fv_sch_seq) with the belt offsets (fv_sch_d16), retirement, abort and error
 //   handling (fv_sch_ret), the deadline timer (fv_sch_timer) and the interrupt cause records
 //   (fv_sch_ev). The register file (fv_sch_regs*) supplies the sch_reg_* copies and takes the
-//   sch_stat_* values and sch_irq_ev records (doc/sched.rst, register file boundary).
+//   sch_stat_* values and sch_irq_ev records (doc/sched.rst, register file boundary). The
+//   candidates: a new frame or a preempted one; a best-effort channel only while its next
+//   group could start at once (seq_grp_rdy of the sequencer).
 // Latency: doorbell to descriptor read request 3 cycles; last descriptor beat to the frame's
 //   first MB command about 25 cycles plus the rate-control answer (doc/sched.rst, latencies).
 // Handshakes: doc/interfaces.rst streams and events; every valid and payload is registered.
@@ -360,6 +362,7 @@ module fv_sch_cmd #(
   wire                        seq_disp_ok;
   wire [          NUM_CH-1:0] seq_pre;
   wire [ NUM_CH*FV_MBY_W-1:0] seq_res_gy;
+  wire [          NUM_CH-1:0] seq_grp_rdy;
   wire                        seq_arm_valid;
   wire [        FV_TAG_W-1:0] seq_arm_tag;
   wire [         FV_CH_W-1:0] seq_arm_ch;
@@ -388,10 +391,13 @@ module fv_sch_cmd #(
   wire [                31:0] sch_tick;
 
   // ---- Candidates: a new frame, or the resumption of a preempted one -----------------------
+  // A best-effort channel is a candidate only while its next group could start at once
+  // (seq_grp_rdy), so a best-effort run never waits before its first group; one that is not
+  // ready does not count as waiting (st_wait_be) and gives way to every other candidate.
   genvar gc;
   generate
     for (gc = 0; gc < NUM_CH; gc = gc + 1) begin : g_cand
-      assign arb_cand[gc] = !sch_reg_soft_rst &&
+      assign arb_cand[gc] = !sch_reg_soft_rst && (sch_reg_class[gc] || seq_grp_rdy[gc]) &&
                             ((sch_reg_en && sch_reg_ch_en[gc] && dma_slot_full[gc] &&
                               !ret_act[gc] && !dma_st_pend[gc]) ||
                              (seq_pre[gc] && !ret_abt[gc]));
@@ -730,7 +736,8 @@ module fv_sch_cmd #(
     .seq_end_tag       (seq_end_tag),
     .seq_end_frm       (seq_end_frm),
     .seq_pre           (seq_pre),
-    .seq_res_gy        (seq_res_gy)
+    .seq_res_gy        (seq_res_gy),
+    .seq_grp_rdy       (seq_grp_rdy)
   );
 
   fv_sch_d16 #(

@@ -1,19 +1,20 @@
 // fv_sch_seq: MB sequencer of the command processor (doc/architecture.rst, MB coding order).
 // Function: codes one run at a time. Per group: waits for free staging slots (as many as the
 //   group's rows), for the belt offset d16 of the previous group (P and B frames) and sends
-//   the group-start event with the belt tops; then walks the coding order (wavefront: step t,
-//   rows r = 0..R-1, x = t - GROUP_SKEW r; rows in turn: raster inside the group, one event
-//   per row), sends the row QP request at each row's first MB and waits for its answer, and
-//   issues MB commands (FV_MBH) with position, DEP, availability, flags, QP, staging slot and
-//   belt tops into three FIFOs (src, rfc, nbr). A best-effort run ends at a group boundary
-//   when a real-time frame waits (from its doorbell) or its quantum is used and another waits
-//   (preemption: the frame's next group row and position are kept per channel); an aborted
-//   run ends at its group's last MB, flagged FRM_LAST, RUN_LAST, GRP_LAST and SLC_LAST.
-//   seq_disp_ok: every MB issued has been taken by src and src takes one now; a continuing
-//   best-effort run holds its group's last MB for it and for two free src slots while a
-//   real-time channel is enabled.
+//   the group-start event with the belt tops; then walks the coding order (wavefront or rows in
+//   turn), sends the row QP request at each row's first MB and waits for its answer, and issues
+//   MB commands (FV_MBH) into three FIFOs (src, rfc, nbr). A best-effort run ends at a group's
+//   last MB when a real-time frame waits, its quantum is used and another ready frame waits,
+//   or the next group needs every slot of the channel and they are not free (preemption: next
+//   group row, position, H_mb - 1 and I-frame flag kept per channel); a run that continues
+//   holds that MB until the next group's slots are free, its d16 is final (P, B) and, while a
+//   real-time channel is enabled, src takes two MBs at once. An aborted run ends at its
+//   group's last MB, flagged FRM_LAST, RUN_LAST, GRP_LAST and SLC_LAST. seq_disp_ok: every MB
+//   issued has been taken by src and src takes one now. seq_grp_rdy (registered): the
+//   channel's next group could start at once (doc/sched.rst, group readiness).
 // Latency: run start to group event 4 cycles; group event to first MB command 3 cycles plus
-//   the row QP answer; then one MB per cycle at most (row starts wait for rate control).
+//   the row QP answer; a continuing run's last MB to the next group event 4 cycles; then one
+//   MB per cycle at most (row starts wait for rate control).
 // Handshakes: valid/ready streams with registered valid and data (FIFO outputs for the MB
 //   commands); events st_run_valid, nal_sch_free, seq_arm and seq_end are pulses.
 module fv_sch_seq #(
@@ -94,7 +95,8 @@ module fv_sch_seq #(
   seq_end_tag,
   seq_end_frm,
   seq_pre,
-  seq_res_gy
+  seq_res_gy,
+  seq_grp_rdy
 );
 
   // Configuration constants under their CFG_* names for the include files
@@ -220,10 +222,12 @@ module fv_sch_seq #(
   output wire seq_end_frm;  // the frame's last MB (or abort)
   output wire [NUM_CH-1:0] seq_pre;  // CH_STATUS.PREEMPTED
   output wire [NUM_CH*FV_MBY_W-1:0] seq_res_gy;  // next group row of that frame
+  output wire [NUM_CH-1:0] seq_grp_rdy;  // the channel's next group could start at once
 
   integer i2;  // loop index of one always block
   integer i4;  // loop index of one always block
   integer i8;  // loop index of one always block
+  integer i9;  // loop index of one always block
 
   // ---- Run and group state -----------------------------------------------------------------
   reg [3:0] sq_q;  // Q_*
@@ -265,6 +269,8 @@ module fv_sch_seq #(
   reg [NUM_CH-1:0] pre_q;  // preempted frame
   reg [NUM_CH*FV_MBY_W-1:0] rgy_q;  // its next group row
   reg [NUM_CH*FV_POS_W-1:0] rpos_q;  // its next position
+  reg [NUM_CH*FV_MBY_W-1:0] rhm1_q;  // its H_mb - 1
+  reg [NUM_CH-1:0] rfi_q;  // it is an I frame
   reg [NUM_CH*4-1:0] swr_q;  // next staging slot to assign
   reg [NUM_CH*5-1:0] sused_q;  // slots assigned and not freed
   reg [NUM_CH-1:0] en_d_q;  // CH_CTRL.EN of the previous cycle
@@ -276,6 +282,7 @@ module fv_sch_seq #(
   wire [4-1:0] swr_q_v[0:NUM_CH-1];
   wire [FV_MBY_W-1:0] rgy_q_v[0:NUM_CH-1];
   wire [FV_POS_W-1:0] rpos_q_v[0:NUM_CH-1];
+  wire [FV_MBY_W-1:0] rhm1_q_v[0:NUM_CH-1];
   wire [4-1:0] d16_l0_v[0:NUM_CH-1];
   wire [4-1:0] d16_l1_v[0:NUM_CH-1];
   genvar gv;
@@ -287,6 +294,7 @@ module fv_sch_seq #(
       assign swr_q_v[gv]           = swr_q[gv*4 +: 4];
       assign rgy_q_v[gv]           = rgy_q[gv*FV_MBY_W +: FV_MBY_W];
       assign rpos_q_v[gv]          = rpos_q[gv*FV_POS_W +: FV_POS_W];
+      assign rhm1_q_v[gv]          = rhm1_q[gv*FV_MBY_W +: FV_MBY_W];
       assign d16_l0_v[gv]          = d16_l0[gv*4 +: 4];
       assign d16_l1_v[gv]          = d16_l1[gv*4 +: 4];
     end
@@ -311,6 +319,9 @@ module fv_sch_seq #(
   reg                 disp_ok_q;  // the next MB issued would be dispatched at once
   reg                 disp2_ok_q;  // and the MB after it too (two free src slots)
   reg                 rt_on_q;  // some real-time channel has CH_CTRL.EN
+  reg                 n_slot_q;  // the next group's slots are free (below)
+  reg                 n_fit_q;  // the next group's rows fit in CH_STG_SLOT_CNT - 1 slots
+  reg                 n_d16_q;  // d16 of this group is final
 
   assign hpush = hv_q && src_in_rdy && rfc_in_rdy && nbr_in_rdy;
 
@@ -323,6 +334,20 @@ module fv_sch_seq #(
   wire g_d16 = (ft_q == FV_FTYPE_I) || (gy0_q == {FV_MBY_W{1'b0}}) || d16_ok[ch_q];
   wire [FV_POS_W-1:0] g_w = {{(FV_POS_W - FV_MBX_W - 1) {1'b0}}, {1'b0, wm1_q} + 1'b1};
   wire g_go = g_slots && g_d16 && !gv_q && !armv_q;
+
+  // ---- Next group of the run, one cycle ahead ----------------------------------------------
+  // When this group is not the frame's last (g_rem >= 4), the next group has min(4, g_rem - 3)
+  // rows. n_slot_q: the channel has that many free slots; n_fit_q: COUNT - 1 covers them (they
+  // can come free while this group's last row still holds its slot); n_d16_q: d16 of this
+  // group is final (I frames need none). At the group's last MB the flags are one cycle old.
+  // A flag that is true stays true until that MB is issued: in a group the run's slots in use
+  // only fall (slots are assigned only at a group start), and d16_ok only rises between two
+  // arms of the channel (the next arm follows the last MB). The group's own assignment and arm
+  // are in the flags before its last MB: the slots in use rise one cycle after the group start,
+  // the arm clears d16_ok two cycles after it, and the last MB (of row 3, after four row QP
+  // answers) is issued at least 10 cycles after it. So a one-cycle-old "free" or "final" holds
+  // now, a run never continues into a wait, and a stale "not yet" only holds the MB one cycle.
+  wire [2:0] n_rows = (g_rem >= 7) ? 3'd4 : {1'b0, g_rem[1:0]} + 3'd1;
 
   // ---- Walk: the MB at (x_q, r_q) ----------------------------------------------------------
   wire w_in = !x_q[XW-1] && (x_q[XW-2:0] <= {1'b0, wm1_q});
@@ -348,15 +373,19 @@ module fv_sch_seq #(
   wire [1:0] r_up = r_q - 2'd1;
   wire f_glast = w_rlast && w_xlast;
   wire f_flast = lastg_q && f_glast;
+  // A best-effort run also ends here when the next group's slots are not free and cannot come
+  // free while this MB waits (n_fit_q: the next group needs every slot of the channel).
   wire                e_run = f_flast || w_abt ||
-                              (!cls_q && (st_wait_rt ||
+                              (!cls_q && (st_wait_rt || (!n_slot_q && !n_fit_q) ||
                                           (st_wait_be && ((gcnt_q + 8'd1) >=
                                                           sch_reg_quantum_v[ch_q]))));
-  // A best-effort run that would continue past this group while a real-time channel is enabled
-  // holds the group's last MB until src has taken every MB before it, takes MBs and has two free
-  // slots (disp2_ok_q), and decides then: a real-time doorbell until that MB's dispatch still
-  // ends the run here, and the next group's first MB finds a free src slot when it is issued.
-  wire f_hold = f_glast && !e_run && !cls_q && rt_on_q && !disp2_ok_q;
+  // A best-effort run that would continue past this group holds the group's last MB, deciding
+  // again in every cycle, until the next group can start at once: its slots are free, d16 of
+  // this group is final, and while a real-time channel is enabled src has taken every MB
+  // before it, takes MBs and has two free slots (disp2_ok_q). So a real-time doorbell until
+  // that MB's issue still ends the run here, the run never waits before the next group's first
+  // MB, and that MB finds a free src slot when it is issued.
+  wire f_hold = f_glast && !e_run && !cls_q && (!n_slot_q || !n_d16_q || (rt_on_q && !disp2_ok_q));
   wire w_emit = (sq_q == Q_EMIT) && w_in && !w_needqp && (!hv_q || hpush) && !(w_segf && gv_q) &&
                 !f_hold;
   wire w_adv = (sq_q == Q_EMIT) && (w_emit || !w_in);
@@ -679,16 +708,20 @@ module fv_sch_seq #(
   end
 
   // ---- Per-channel registers: preemption and staging slots ---------------------------------
-  // Next state of pre_q, rgy_q, rpos_q, swr_q, sused_q
+  // Next state of pre_q, rgy_q, rpos_q, rhm1_q, rfi_q, swr_q, sused_q
   reg [         NUM_CH-1:0] pre_q_nx;
   reg [NUM_CH*FV_MBY_W-1:0] rgy_q_nx;
   reg [NUM_CH*FV_POS_W-1:0] rpos_q_nx;
+  reg [NUM_CH*FV_MBY_W-1:0] rhm1_q_nx;
+  reg [         NUM_CH-1:0] rfi_q_nx;
   reg [       NUM_CH*4-1:0] swr_q_nx;
   reg [       NUM_CH*5-1:0] sused_q_nx;
   always @(*) begin
     pre_q_nx   = pre_q;
     rgy_q_nx   = rgy_q;
     rpos_q_nx  = rpos_q;
+    rhm1_q_nx  = rhm1_q;
+    rfi_q_nx   = rfi_q;
     swr_q_nx   = swr_q;
     sused_q_nx = sused_q;
     for (i8 = 0; i8 < NUM_CH; i8 = i8 + 1) begin
@@ -699,6 +732,8 @@ module fv_sch_seq #(
         pre_q_nx[i8]                       = 1'b1;
         rgy_q_nx[i8*FV_MBY_W +: FV_MBY_W]  = gy0_q + 4;
         rpos_q_nx[i8*FV_POS_W +: FV_POS_W] = pos_q + 1'b1;
+        rhm1_q_nx[i8*FV_MBY_W +: FV_MBY_W] = hm1_q;
+        rfi_q_nx[i8]                       = (ft_q == FV_FTYPE_I);
       end
       if (ret_drop[i8]) begin
         pre_q_nx[i8] = 1'b0;
@@ -733,14 +768,45 @@ module fv_sch_seq #(
       pre_q   <= {NUM_CH{1'b0}};
       rgy_q   <= {(NUM_CH * FV_MBY_W) {1'b0}};
       rpos_q  <= {(NUM_CH * FV_POS_W) {1'b0}};
+      rhm1_q  <= {(NUM_CH * FV_MBY_W) {1'b0}};
+      rfi_q   <= {NUM_CH{1'b0}};
       swr_q   <= {(NUM_CH * 4) {1'b0}};
       sused_q <= {(NUM_CH * 5) {1'b0}};
     end else begin
       pre_q   <= pre_q_nx;
       rgy_q   <= rgy_q_nx;
       rpos_q  <= rpos_q_nx;
+      rhm1_q  <= rhm1_q_nx;
+      rfi_q   <= rfi_q_nx;
       swr_q   <= swr_q_nx;
       sused_q <= sused_q_nx;
+    end
+  end
+
+  // ---- Group readiness for the channel choice (doc/sched.rst, group readiness) -------------
+  // A channel with a preempted frame: CH_STG_SLOT_CNT minus its slots in use covers the rows of
+  // the frame's next group, min(4, H_mb - rgy), and for a P or B frame d16_ok is 1; a channel
+  // without one: no slot in use. Registered; while the channel has no run both only improve.
+  reg [  NUM_CH-1:0] grp_rdy_q;
+  reg [  NUM_CH-1:0] grp_rdy_nx;
+  reg [FV_MBY_W-1:0] r_rem;  // rows of the next group - 1, unclamped
+  reg [         2:0] r_rows;  // rows of the next group
+  always @(*) begin
+    for (i9 = 0; i9 < NUM_CH; i9 = i9 + 1) begin
+      r_rem = rhm1_q_v[i9] - rgy_q_v[i9];
+      r_rows = (r_rem >= 3) ? 3'd4 : {1'b0, r_rem[1:0]} + 3'd1;
+      grp_rdy_nx[i9] = pre_q[i9] ?
+                       (((sch_reg_stg_cnt_v[i9] - sused_q_v[i9]) >= {2'b00, r_rows}) &&
+                        (rfi_q[i9] || d16_ok[i9])) :
+                       (sused_q_v[i9] == 5'd0);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grp_rdy_q <= {NUM_CH{1'b0}};
+    end else begin
+      grp_rdy_q <= grp_rdy_nx;
     end
   end
 
@@ -804,10 +870,10 @@ module fv_sch_seq #(
   // Every MB command issued so far has been taken by src (header register and src FIFO empty),
   // the rfc and nbr FIFOs have room and src takes a command now: the next MB would go to src as
   // soon as the sequencer issues it. The frame start engine commits a best-effort start only
-  // then, and a continuing best-effort run issues its group's last MB only then (f_hold), so
-  // that each best-effort decision is taken where its MB is dispatched. disp2_ok_q adds two free
-  // src slots for the held MB and the next group's first MB. rt_on_q: a real-time channel is
-  // enabled.
+  // then, and while a real-time channel is enabled a continuing best-effort run issues its
+  // group's last MB only then (f_hold), so that each best-effort decision is taken where its MB
+  // is dispatched. disp2_ok_q adds two free src slots for the held MB and the next group's first
+  // MB. rt_on_q: a real-time channel is enabled.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       disp_ok_q  <= 1'b0;
@@ -818,6 +884,19 @@ module fv_sch_seq #(
       disp2_ok_q <= !hv_q && (src_lvl == 3'd0) && rfc_in_rdy && nbr_in_rdy && sch_src_mbc_ready &&
                     src_sch_room2;
       rt_on_q <= ((sch_reg_ch_en & sch_reg_class) != {NUM_CH{1'b0}});
+    end
+  end
+
+  // Next group of the run, one cycle ahead (n_rows above)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      n_slot_q <= 1'b0;
+      n_fit_q  <= 1'b0;
+      n_d16_q  <= 1'b0;
+    end else begin
+      n_slot_q <= ((g_cnt - g_used) >= {2'b00, n_rows});
+      n_fit_q  <= ((g_cnt - 5'd1) >= {2'b00, n_rows});
+      n_d16_q  <= (ft_q == FV_FTYPE_I) || d16_ok[ch_q];
     end
   end
 
@@ -840,6 +919,7 @@ module fv_sch_seq #(
   assign seq_end_frm       = endf_q;
   assign seq_pre           = pre_q;
   assign seq_res_gy        = rgy_q;
+  assign seq_grp_rdy       = grp_rdy_q;
 
   wire seq_unused = ^{nal_sch_free_slot, rfc_lvl, nbr_lvl, st_run_ent};
 
