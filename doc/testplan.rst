@@ -337,11 +337,15 @@ The hardest units have testbenches of their own; expected values come from the r
    * - Command processor against the specification: coding order and every MB header field,
        group-start events, row QP requests, table entries, descriptor fetch and checks, status
        areas, EDF and WRR, preemption and resumption, abort, bus-error abort, staging
-       overflow, frame ordering, status registers, interrupt records
+       overflow, frame ordering, status registers, interrupt records; phase held: a best-effort
+       run whose next group's staging slots (full ring) or belt offset (late motion reports) do
+       not come ends at the group or holds its last MB, and a real-time frame rung then starts
+       within the bound of doc/sched.rst (real-time start latency) before they come
      - short last groups, one-MB-wide, one-row, widest and tallest frames; slices of a row, a
        group, the frame, the default; d16 -6 to +6; every FSTAT code; deadlines across the
        signed wrap; quanta 1 to 3; a failing descriptor during a best-effort run; a dropped
-       fetched descriptor
+       fetched descriptor; CH_STG_SLOT_CNT 4, 5 and 8 with the slot frees held; a P frame with
+       its motion reports held
      - ``fv_sch_cmd_multicam``, ``fv_sch_cmd_sensor``
      - sv
      - registered

@@ -7,7 +7,9 @@
 // slices are discarded) and reports RLAST with the run's last slice; dbf and nbr send their done
 // reports after a random delay once the run's last MB has passed all three streams. The
 // interrupt record stream is taken with random ready. Error injections (overflow, ring stall)
-// come from the test.
+// come from the test. A held channel (hold_pack: its bitstream ring full) gets no slot frees and
+// no published slices until release_pack; a channel with held motion (hold_mot: d16 not final)
+// gets no motion reports, and its runs no nbr done reports, until release_mot.
 class fv_sch_ut_pipe;
   typedef struct {
     longint due;
@@ -53,6 +55,13 @@ class fv_sch_ut_pipe;
   local int hold[3];
   longint mot_last;
   longint sdn_last;
+  int pack_hold_ch;  // channel whose packing is held (-1: none)
+  int mot_hold_ch;  // channel whose motion reports are held (-1: none)
+  local ev_t free_held[$];
+  local ev_t sdn_held[$];
+  local ev_t mot_held[$];
+  local fv_sch_ut_frame mot_held_fr[$];
+  local ev_t nbr_held[$];
 
   function new(virtual fv_sch_ut_if vif, fv_sch_ut_sb sb, fv_sch_ut_chan chans[]);
     this.vif   = vif;
@@ -67,6 +76,58 @@ class fv_sch_ut_pipe;
     done_lat_min = 20;
     done_lat_max = 150;
     stall_len    = 40;
+    pack_hold_ch = -1;
+    mot_hold_ch  = -1;
+  endfunction
+
+  // A full bitstream ring of channel ch: its slot frees and slices are kept back, in order
+  function void hold_pack(int ch);
+    pack_hold_ch = ch;
+  endfunction
+
+  function int frees_held();
+    return free_held.size();
+  endfunction
+
+  // Software has read the ring: the kept-back frees and slices go out in order from cycle cyc
+  function void release_pack(longint cyc);
+    pack_hold_ch = -1;
+    for (int i = free_held.size() - 1; i >= 0; i--) begin
+      free_held[i].due = cyc;
+      free_q.push_front(free_held[i]);
+    end
+    for (int i = sdn_held.size() - 1; i >= 0; i--) begin
+      sdn_held[i].due = cyc;
+      sdn_q.push_front(sdn_held[i]);
+    end
+    free_held.delete();
+    sdn_held.delete();
+  endfunction
+
+  // nbr's motion reports of channel ch are late: kept back in order, and with them the done
+  // reports of its runs (nbr reports an MB's motion before its run's done)
+  function void hold_mot(int ch);
+    mot_hold_ch = ch;
+  endfunction
+
+  function int mots_held();
+    return mot_held.size();
+  endfunction
+
+  function void release_mot(longint cyc);
+    mot_hold_ch = -1;
+    for (int i = mot_held.size() - 1; i >= 0; i--) begin
+      mot_held[i].due = cyc;
+      mot_q.push_front(mot_held[i]);
+      mot_fr.push_front(mot_held_fr[i]);
+    end
+    for (int i = nbr_held.size() - 1; i >= 0; i--) begin
+      nbr_held[i].due = cyc + mot_held.size() + 2;
+      nbr_q.push_front(nbr_held[i]);
+    end
+    mot_held.delete();
+    mot_held_fr.delete();
+    nbr_held.delete();
   endfunction
 
   function void ring_reset(int ch);
@@ -77,8 +138,8 @@ class fv_sch_ut_pipe;
     foreach (pend[t]) if (pend[t] != 0) return 1'b0;
     return mot_q.size() == 0 && free_q.size() == 0 && dbf_q.size() == 0 && nbr_q.size() == 0 &&
         qp_q.size() == 0 && fill_q.size() == 0 && sdn_q.size() == 0 && !qp_on && !sdn_on &&
-        ovf_q.size() == 0 &&
-        stall_q.size() == 0;
+        ovf_q.size() == 0 && stall_q.size() == 0 && free_held.size() == 0 &&
+        sdn_held.size() == 0 && mot_held.size() == 0 && nbr_held.size() == 0;
   endfunction
 
   function void ovf(int tag, longint cyc);
@@ -240,6 +301,11 @@ class fv_sch_ut_pipe;
       vif.qp_valid <= 1'b0;
     end
     // Motion reports
+    while (mot_q.size() > 0 && mot_q[0].due <= cyc && mot_fr[0] != null &&
+           mot_fr[0].ch == mot_hold_ch) begin
+      mot_held.push_back(mot_q.pop_front());
+      mot_held_fr.push_back(mot_fr.pop_front());
+    end
     if (due(mot_q, cyc, e)) begin
       logic           [FV_MOT_W-1:0] m;
       fv_sch_ut_frame                fr;
@@ -264,6 +330,9 @@ class fv_sch_ut_pipe;
       vif.mot_valid <= 1'b0;
     end
     // Staging slot frees
+    while (free_q.size() > 0 && free_q[0].due <= cyc && free_q[0].a == pack_hold_ch) begin
+      free_held.push_back(free_q.pop_front());
+    end
     if (due(free_q, cyc, e)) begin
       vif.free_valid <= 1'b1;
       vif.free_ch    <= e.a;
@@ -278,6 +347,10 @@ class fv_sch_ut_pipe;
       done_dec(e.a, cyc);
     end else begin
       vif.dbf_done_valid <= 1'b0;
+    end
+    while (nbr_q.size() > 0 && nbr_q[0].due <= cyc && run_fr[nbr_q[0].a] != null &&
+           run_fr[nbr_q[0].a].ch == mot_hold_ch) begin
+      nbr_held.push_back(nbr_q.pop_front());
     end
     if (due(nbr_q, cyc, e)) begin
       vif.nbr_done_valid <= 1'b1;
@@ -298,7 +371,11 @@ class fv_sch_ut_pipe;
     while (!sdn_on && sdn_q.size() > 0 && sdn_q[0].due <= cyc) begin
       logic [FV_SDN_W-1:0] d;
       bit                  abt;
-      e   = sdn_q.pop_front();
+      e = sdn_q.pop_front();
+      if (e.a == pack_hold_ch) begin
+        sdn_held.push_back(e);
+        continue;
+      end
       abt = vif.sch_abort[e.b] === 1'b1;
       if (abt && !e.c) continue;  // nal discards the aborted run's rows
       if (!abt) begin

@@ -13,13 +13,23 @@
 //           frames; completed while another channel's frame runs.
 //  edf:     real-time frames start in deadline order, with one deadline in the past and one
 //           near 2^31 ticks ahead (signed difference; multi-camera: five channels).
-//  wrr:     best-effort frames share the sequencer by weighted round-robin (quantum in groups).
+//  wrr:     best-effort frames share the sequencer by weighted round-robin (quantum in groups;
+//           a channel with four staging slots ends its turn at each group, as its next group
+//           needs every slot).
 //  preempt: a failing real-time descriptor does not preempt; a real-time frame preempts a
 //           best-effort frame at its next group boundary; the best-effort frame resumes at the
 //           next group; CH_STATUS.PREEMPTED meanwhile.
 //  abort:   CH_ABORT of a running frame and of an idle channel, a bus error report of a running
 //           frame, a staging overflow; NEED_IDR after each; error capture and its clear; late
 //           frames coded and counted in CH_DL_MISS.
+//  held:    a best-effort channel whose slot frees (a full bitstream ring) or motion reports
+//           (d16 not final) the pipeline model keeps back: with four slots and four-row groups
+//           the run ends at the first group (PREEMPTED); with five or eight slots, and for a P
+//           frame's belt offset, the run holds the group's last MB, issues no MB of the next
+//           group, and issues the held MB with RUN_LAST when a real-time frame is rung. The
+//           real-time frame starts within rt_bound() cycles of its doorbell (as it does with
+//           no best-effort frame) and completes before the release; then the best-effort frame
+//           resumes and completes its groups in the runs that the slot rule gives.
 class fv_sch_ut_test;
   fv_sch_ut_env env;
   int           done_phases;
@@ -360,14 +370,20 @@ class fv_sch_ut_test;
       got_ch.push_back(env.sb.run_ch[i]);
       got_g.push_back(env.sb.run_groups[i]);
     end
-    // Reference: round-robin over the waiting frames from the first choice
+    // Reference: round-robin over the waiting frames from the first choice; a turn ends at the
+    // quantum when another frame waits, at the frame's end, or at a group whose next group needs
+    // every staging slot of the channel (CH_STG_SLOT_CNT - 1 below its rows: doc/sched.rst, run
+    // end), after which the frame resumes in its next turn
     if (got_ch.size() > 0) begin
       cur = got_ch[0];
       while (rem.num() > 0) begin
         int n;
         int qi;
         foreach (chs[i]) if (chs[i] == cur) qi = q[i];
-        n = (rem.num() > 1 && rem[cur] > qi) ? qi : rem[cur];
+        n = 0;
+        do n++;
+        while (n < rem[cur] && !(rem.num() > 1 && n == qi) &&
+               fv_sch_ut_geom::grp_rows(16, 4 - rem[cur] + n) <= env.chans[cur].stg_cnt - 1);
         exp_ch.push_back(cur);
         exp_g.push_back(n);
         rem[cur] -= n;
@@ -572,6 +588,308 @@ class fv_sch_ut_test;
     $display("[%0t] phase abort: %0d descriptors", $time, exp0.size());
   endtask
 
+  // Cycles from a real-time doorbell to its first MB taken by src when no best-effort group is in
+  // progress, or when the group in progress waits at its last MB (doc/sched.rst, real-time start
+  // latency and latencies), with the models of phase held (every ready high, no gaps between
+  // read beats): 1 the HEAD copy taking the test's write, 1 the AR register, 1 the AR taken, the
+  // memory model's longest read latency and the burst (8 beats at 128 bits, 16 at 64), 1 slot
+  // full, 5 the choice, 1 + beats read (6 or 12) + 4 to the table write, 2 to the run start, 5 to
+  // the group-start event, 1 to the row QP request, 1 the request taken, the rate-control
+  // model's longest answer delay + 1, 3 from the answer to the first MB on the streams, 1 src
+  // taking it; and 16 for the figures the specification gives as "about" (multi-camera 123,
+  // sensor-node 137).
+  local function int rt_bound();
+    int beats;
+    int rd;
+    beats = 128 / FV_MEM_BEAT_B;
+    rd    = 96 / FV_MEM_BEAT_B;
+    return 1 + 1 + 1 + env.mem.lat_max + beats + 1 + 5 + (1 + rd + 4) + 2 + 5 + 1 + 1 +
+        env.pipe.qp_lat_max + 1 + 3 + 1 + 16;
+  endfunction
+
+  // The runs of a best-effort frame of h MB rows from group g0 on while no other frame waits and
+  // its quantum is not reached: a run continues past group g only when the held last MB can wait
+  // for the next group's slots (its own row holds one: CH_STG_SLOT_CNT - 1 >= the next group's
+  // rows), else it ends there and the frame resumes (doc/sched.rst, run end)
+  local function void be_runs(int h, int stg, int g0, ref int gl[$]);
+    int ng;
+    int n;
+    ng = (h + 3) / 4;
+    n  = 0;
+    for (int g = g0; g < ng; g++) begin
+      n++;
+      if (g == ng - 1 || fv_sch_ut_geom::grp_rows(h, g + 1) > stg - 1) begin
+        gl.push_back(n);
+        n = 0;
+      end
+    end
+  endfunction
+
+  // Every ready of the models high and no read beat gaps (1), or the earlier settings back (0)
+  local int sv_rdy[3];
+  local int sv_grp;
+  local int sv_rq;
+  local int sv_stall;
+  local int sv_ar;
+  local int sv_gap;
+  local task held_fast(bit on);
+    if (on) begin
+      foreach (sv_rdy[s]) begin
+        sv_rdy[s]           = env.pipe.rdy_pct[s];
+        env.pipe.rdy_pct[s] = 100;
+      end
+      sv_grp                = env.pipe.grp_rdy_pct;
+      sv_rq                 = env.pipe.rq_rdy_pct;
+      sv_stall              = env.pipe.stall_len;
+      sv_ar                 = env.mem.ar_rdy_pct;
+      sv_gap                = env.mem.r_gap_pct;
+      env.pipe.grp_rdy_pct  = 100;
+      env.pipe.rq_rdy_pct   = 100;
+      env.pipe.stall_len    = 0;
+      env.mem.ar_rdy_pct    = 100;
+      env.mem.r_gap_pct     = 0;
+    end else begin
+      foreach (sv_rdy[s]) env.pipe.rdy_pct[s] = sv_rdy[s];
+      env.pipe.grp_rdy_pct = sv_grp;
+      env.pipe.rq_rdy_pct  = sv_rq;
+      env.pipe.stall_len   = sv_stall;
+      env.mem.ar_rdy_pct   = sv_ar;
+      env.mem.r_gap_pct    = sv_gap;
+    end
+    env.clocks(2);
+  endtask
+
+  // Rings a 2 x 2 MB IDR frame on real-time channel r and returns the cycles from the doorbell to
+  // its first MB taken by src (-1 when it has not started within lim cycles)
+  local task held_rt_ring(int r, int lim, output int lat, output int ri);
+    longint t0;
+    int     n0;
+    n0 = env.sb.run_ch.size();
+    env.push(r, ok(FV_FTYPE_I, 1'b1, 2, 2, FV_SLH_FRAME));
+    held_fast(1'b1);
+    t0 = env.cyc;
+    env.ring(r);
+    lat = -1;
+    ri  = -1;
+    for (int i = 0; i < lim && lat < 0; i++) begin
+      for (int j = n0; j < env.sb.run_ch.size(); j++) begin
+        if (env.sb.run_ch[j] == r) begin
+          lat = int'(env.sb.run_start_cyc[j] - t0);
+          ri  = j;
+        end
+      end
+      if (lat < 0) env.clocks(1);
+    end
+    held_fast(1'b0);
+  endtask
+
+  // One case of phase held on best-effort channel b (CH_STG_SLOT_CNT stg, default slice one row,
+  // quantum 255) and real-time channel r: frame db of b runs with its packing held (mot = 0: slot
+  // frees and slices, a full bitstream ring) or its motion reports held (mot = 1: d16 not final);
+  // its first run ends or waits at the last MB of group hg; the real-time frame rung then starts
+  // within the bound, before b's frees or reports come; after the release b resumes and
+  // completes its groups.
+  local task held_case(string what, int b, int r, int stg, fv_sch_ut_desc db, bit mot, int hg);
+    fv_sch_ut_frame fr;
+    int             r0;
+    int             cr;
+    int             kl;
+    int             lat;
+    int             ri;
+    int             lim;
+    int             bound;
+    bit             bad;
+    string          why;
+    int             exp_ch[$];
+    int             exp_g [$];
+    int             got_ch[$];
+    int             got_g [$];
+    int             rest  [$];
+    bound = rt_bound();
+    r0    = env.sb.run_ch.size();
+    cr    = env.chans[r].codes.size();
+    if (mot) env.pipe.hold_mot(b);
+    else env.pipe.hold_pack(b);
+    env.push(b, db);
+    env.ring(b);
+    // Every MB of b before group hg's last taken on the three streams
+    kl = 4 * db.wmb() * (hg + 1) - 1;
+    for (int i = 0; i < 40000 && (env.chans[b].cur == null ||
+                                  env.chans[b].cur.next_k[0] < kl ||
+                                  env.chans[b].cur.next_k[1] < kl ||
+                                  env.chans[b].cur.next_k[2] < kl); i++) begin
+      env.clocks(1);
+    end
+    fr = env.chans[b].cur;
+    if (fr == null || fr.next_k[0] < kl || fr.next_k[1] < kl || fr.next_k[2] < kl) begin
+      fv_ut_report::fail($sformatf("%s: channel %0d's MBs up to group %0d's last not taken", what,
+                                   b, hg));
+    end
+    // A full ring: the packer reports the stall
+    if (!mot) env.pipe.stall(b, env.cyc);
+    if (stg < fv_sch_ut_geom::grp_rows(fr.h, hg + 1) + 1) begin
+      // The next group needs every slot: the run ends at the group on its own
+      for (int i = 0; i < 2000 && fr.next_k[0] <= kl; i++) env.clocks(1);
+      env.clocks(200);
+      if (fr.next_k[0] != kl + 1 || env.sb.in_run[0] || env.sb.run_ch.size() != r0 + 1 ||
+          env.sb.run_groups[r0] != hg + 1 || env.sb.run_frm_end[r0]) begin
+        fv_sch_ut_log::error($sformatf("%s: the run did not end at group %0d %s %0d slots)", what,
+                                       hg, "(the next group needs all", stg));
+      end
+      if (env.vif.stat_preempted[b] !== 1'b1) begin
+        fv_sch_ut_log::error($sformatf("%s: CH_STATUS.PREEMPTED not set", what));
+      end
+    end else begin
+      // The run holds group hg's last MB while the next group cannot start: no MB of it and no
+      // MB of the next group issued, no group-start event or row QP request of the next group
+      bad = 1'b0;
+      if (mot) why = "final belt offset";
+      else why = "free slots";
+      for (int i = 0; i < 1000; i++) begin
+        env.clocks(1);
+        if (!bad && (fr.next_k[0] > kl || fr.next_k[1] > kl || fr.next_k[2] > kl ||
+                     fr.next_ev > fr.ev_of_group(hg + 1) || fr.next_rq > 4 * (hg + 1))) begin
+          bad = 1'b1;
+          fv_sch_ut_log::error($sformatf(
+                               "%s: group %0d's last MB issued while the next group has no %s %s",
+                               what, hg, why,
+                               $sformatf("(streams at k %0d %0d %0d, last MB %0d, %0d %s %0d)",
+                                         fr.next_k[0], fr.next_k[1], fr.next_k[2], kl, fr.next_ev,
+                                         "events, row QP requests", fr.next_rq)));
+        end
+      end
+      if (env.vif.stat_preempted[b] !== 1'b0) begin
+        fv_sch_ut_log::error($sformatf("%s: CH_STATUS.PREEMPTED set while the run holds its MB",
+                                       what));
+      end
+    end
+    if (!mot && env.vif.stat_ring_stall[b] !== 1'b1) begin
+      fv_sch_ut_log::error($sformatf("%s: CH_STATUS.RING_STALL not set", what));
+    end
+    // The real-time frame starts within the bound while b's frees or reports are still held
+    lim = 5000;
+    held_rt_ring(r, lim, lat, ri);
+    if (lat < 0) begin
+      fv_sch_ut_log::error($sformatf("%s: real-time frame not started %0d cycles after %s", what,
+                                     lim, "its doorbell"));
+    end else begin
+      if (lat > bound) begin
+        fv_sch_ut_log::error($sformatf(
+                             "%s: real-time frame started %0d cycles after its doorbell, bound %0d",
+                             what, lat, bound));
+      end
+      if (ri != r0 + 1 || env.sb.run_ch[r0] != b || env.sb.run_groups[r0] != hg + 1 ||
+          env.sb.run_frm_end[r0]) begin
+        fv_sch_ut_log::error($sformatf(
+                             "%s: runs %p groups %p from %0d, expected %0d (%0d groups), then %0d",
+                             what, env.sb.run_ch, env.sb.run_groups, r0, b, hg + 1, r));
+      end
+      if (fr.next_k[0] != kl + 1) begin
+        fv_sch_ut_log::error($sformatf(
+                             "%s: channel %0d at k %0d when the real-time frame started, not %0d",
+                             what, b, fr.next_k[0], kl + 1));
+      end
+    end
+    $display("[%0t] phase held, %s: real-time frame started %0d cycles after %s (bound %0d)",
+             $time, what, lat, "its doorbell", bound);
+    // It completes while b's frees or reports are still held, and b does not resume meanwhile
+    // (not waited for when it has not started: the release comes at once)
+    if (lat >= 0) begin
+      for (int i = 0; i < 20000 && env.chans[r].codes.size() <= cr; i++) env.clocks(1);
+      env.clocks(300);
+      if (env.chans[r].codes.size() != cr + 1) begin
+        fv_sch_ut_log::error($sformatf("%s: the real-time frame did not complete while held",
+                                       what));
+      end
+      if (env.sb.run_ch.size() != r0 + 2) begin
+        fv_sch_ut_log::error($sformatf("%s: %0d runs before the release, expected 2", what,
+                                       env.sb.run_ch.size() - r0));
+      end
+      if (env.vif.stat_preempted[b] !== 1'b1) begin
+        fv_sch_ut_log::error($sformatf("%s: CH_STATUS.PREEMPTED not set while preempted", what));
+      end
+      if (mot ? env.pipe.mots_held() == 0 : env.pipe.frees_held() == 0) begin
+        fv_sch_ut_log::error($sformatf("%s: nothing held at the release", what));
+      end
+    end
+    // Release: b resumes and completes every group
+    if (mot) env.pipe.release_mot(env.cyc);
+    else env.pipe.release_pack(env.cyc);
+    env.wait_idle(what, 200000);
+    be_runs(fr.h, stg, hg + 1, rest);
+    exp_ch = '{b, r};
+    exp_g  = '{hg + 1, 1};
+    foreach (rest[i]) begin
+      exp_ch.push_back(b);
+      exp_g.push_back(rest[i]);
+    end
+    for (int i = r0; i < env.sb.run_ch.size(); i++) begin
+      got_ch.push_back(env.sb.run_ch[i]);
+      got_g.push_back(env.sb.run_groups[i]);
+    end
+    if (got_ch != exp_ch || got_g != exp_g) begin
+      fv_sch_ut_log::error($sformatf("%s: runs %p groups %p, expected %p groups %p", what, got_ch,
+                                     got_g, exp_ch, exp_g));
+    end
+    if (env.chans[b].codes.size() == 0 || env.chans[b].codes[$] != FV_ST_OK ||
+        env.chans[b].done_seq[$] != db.seq || !fr.ended) begin
+      fv_sch_ut_log::error($sformatf("%s: channel %0d's frame did not complete", what, b));
+    end
+    if (env.chans[r].codes.size() != cr + 1 || env.chans[r].codes[$] != FV_ST_OK) begin
+      fv_sch_ut_log::error($sformatf("%s: the real-time frame did not complete OK", what));
+    end
+    if (env.vif.stat_preempted[b] !== 1'b0) begin
+      fv_sch_ut_log::error($sformatf("%s: PREEMPTED still set", what));
+    end
+    if (env.vif.stat_ring_stall[b] !== 1'b0) begin
+      fv_sch_ut_log::error($sformatf("%s: RING_STALL still set", what));
+    end
+    $display("[%0t] phase held, %s: runs %p groups %p", $time, what, got_ch, got_g);
+  endtask
+
+  task phase_held();
+    int            b;
+    int            r;
+    int            w;
+    int            stg2;
+    int            hg2;
+    int            lat;
+    int            ri;
+    int            bound;
+    fv_sch_ut_desc d;
+    b     = (CFG_NUM_CH >= 8) ? 6 : 1;
+    r     = (CFG_NUM_CH >= 8) ? 7 : 0;
+    w     = (CFG_NUM_CH >= 8) ? 10 : 6;  // a group has more MBs than FV_BELT_AVG_EXCL
+    bound = rt_bound();
+    env.setup(r, FV_CLS_RT, 8, 4, FV_SLH_GROUP, 4, 1'b0);
+    // The same start with no best-effort frame at all
+    held_rt_ring(r, 5000, lat, ri);
+    if (lat < 0 || lat > bound) begin
+      fv_sch_ut_log::error($sformatf(
+                           "held idle: real-time frame started %0d cycles after %s, bound %0d",
+                           lat, "its doorbell", bound));
+    end
+    $display("[%0t] phase held, idle: real-time frame started %0d cycles after %s (bound %0d)",
+             $time, lat, "its doorbell", bound);
+    env.wait_idle("held idle", 50000);
+    // (i) Four slots, four-row groups: the run ends at group 0, as group 1 needs every slot
+    env.setup(b, FV_CLS_BE, 8, 4, FV_SLH_ROW, 255, 1'b0);
+    held_case("held four slots", b, r, 4, ok(FV_FTYPE_I, 1'b1, w, 14, FV_SLH_ROW), 1'b0, 0);
+    // (ii) Five slots (multi-camera) or eight (sensor-node): the run holds the last MB of the
+    // first group after which the next group's slots are not free
+    stg2 = (CFG_NUM_CH >= 8) ? 5 : 8;
+    hg2  = (stg2 >= 8) ? 1 : 0;
+    env.setup(b, FV_CLS_BE, 8, stg2, FV_SLH_ROW, 255, 1'b0);
+    held_case("held slots", b, r, stg2, ok(FV_FTYPE_I, 1'b1, w, 12, FV_SLH_GROUP), 1'b0, hg2);
+    // (iii) P frame, eight slots, late motion reports: the run holds group 0's last MB for d16
+    env.setup(b, FV_CLS_BE, 8, 8, FV_SLH_ROW, 255, 1'b0);
+    env.push(b, ok(FV_FTYPE_I, 1'b1, w, 12, FV_SLH_ROW));
+    env.ring(b);
+    env.wait_idle("held I frame", 100000);
+    held_case("held belt offset", b, r, 8, ok(FV_FTYPE_P, 1'b0, w, 12, FV_SLH_ROW), 1'b1, 0);
+    done_phases++;
+  endtask
+
   // +fv_phases=<names> runs only the phases named (comma-separated); all by default
   local function bit want(string name);
     string list;
@@ -587,6 +905,7 @@ class fv_sch_ut_test;
     if (want("wrr")) phase_wrr();
     if (want("preempt")) phase_preempt();
     if (want("abort")) phase_abort();
+    if (want("held")) phase_held();
     check_ordering();
   endtask
 endclass
