@@ -380,10 +380,10 @@ class fv_sch_ut_test;
         int n;
         int qi;
         foreach (chs[i]) if (chs[i] == cur) qi = q[i];
-        n = 0;
-        do n++;
-        while (n < rem[cur] && !(rem.num() > 1 && n == qi) &&
-               fv_sch_ut_geom::grp_rows(16, 4 - rem[cur] + n) <= env.chans[cur].stg_cnt - 1);
+        for (n = 1; n < rem[cur]; n++) begin
+          if (rem.num() > 1 && n == qi) break;
+          if (fv_sch_ut_geom::grp_rows(16, 4 - rem[cur] + n) > env.chans[cur].stg_cnt - 1) break;
+        end
         exp_ch.push_back(cur);
         exp_g.push_back(n);
         rem[cur] -= n;
@@ -626,7 +626,7 @@ class fv_sch_ut_test;
   endfunction
 
   // Every ready of the models high and no read beat gaps (1), or the earlier settings back (0)
-  local int sv_rdy[3];
+  local int sv_rdy   [3];
   local int sv_grp;
   local int sv_rq;
   local int sv_stall;
@@ -638,16 +638,16 @@ class fv_sch_ut_test;
         sv_rdy[s]           = env.pipe.rdy_pct[s];
         env.pipe.rdy_pct[s] = 100;
       end
-      sv_grp                = env.pipe.grp_rdy_pct;
-      sv_rq                 = env.pipe.rq_rdy_pct;
-      sv_stall              = env.pipe.stall_len;
-      sv_ar                 = env.mem.ar_rdy_pct;
-      sv_gap                = env.mem.r_gap_pct;
-      env.pipe.grp_rdy_pct  = 100;
-      env.pipe.rq_rdy_pct   = 100;
-      env.pipe.stall_len    = 0;
-      env.mem.ar_rdy_pct    = 100;
-      env.mem.r_gap_pct     = 0;
+      sv_grp               = env.pipe.grp_rdy_pct;
+      sv_rq                = env.pipe.rq_rdy_pct;
+      sv_stall             = env.pipe.stall_len;
+      sv_ar                = env.mem.ar_rdy_pct;
+      sv_gap               = env.mem.r_gap_pct;
+      env.pipe.grp_rdy_pct = 100;
+      env.pipe.rq_rdy_pct  = 100;
+      env.pipe.stall_len   = 0;
+      env.mem.ar_rdy_pct   = 100;
+      env.mem.r_gap_pct    = 0;
     end else begin
       foreach (sv_rdy[s]) env.pipe.rdy_pct[s] = sv_rdy[s];
       env.pipe.grp_rdy_pct = sv_grp;
@@ -683,6 +683,13 @@ class fv_sch_ut_test;
     held_fast(1'b0);
   endtask
 
+  // Channel ch's started frame has had its MBs before k taken on the three streams
+  local function bit taken(int ch, int k);
+    fv_sch_ut_frame fr;
+    fr = env.chans[ch].cur;
+    return fr != null && fr.next_k[0] >= k && fr.next_k[1] >= k && fr.next_k[2] >= k;
+  endfunction
+
   // One case of phase held on best-effort channel b (CH_STG_SLOT_CNT stg, default slice one row,
   // quantum 255) and real-time channel r: frame db of b runs with its packing held (mot = 0: slot
   // frees and slices, a full bitstream ring) or its motion reports held (mot = 1: d16 not final);
@@ -700,6 +707,7 @@ class fv_sch_ut_test;
     int             bound;
     bit             bad;
     string          why;
+    int             ng;
     int             exp_ch[$];
     int             exp_g [$];
     int             got_ch[$];
@@ -714,16 +722,13 @@ class fv_sch_ut_test;
     env.ring(b);
     // Every MB of b before group hg's last taken on the three streams
     kl = 4 * db.wmb() * (hg + 1) - 1;
-    for (int i = 0; i < 40000 && (env.chans[b].cur == null ||
-                                  env.chans[b].cur.next_k[0] < kl ||
-                                  env.chans[b].cur.next_k[1] < kl ||
-                                  env.chans[b].cur.next_k[2] < kl); i++) begin
+    for (int i = 0; i < 40000 && !taken(b, kl); i++) begin
       env.clocks(1);
     end
     fr = env.chans[b].cur;
-    if (fr == null || fr.next_k[0] < kl || fr.next_k[1] < kl || fr.next_k[2] < kl) begin
-      fv_ut_report::fail($sformatf("%s: channel %0d's MBs up to group %0d's last not taken", what,
-                                   b, hg));
+    if (!taken(b, kl)) begin
+      fv_ut_report::fail($sformatf(
+                         "%s: channel %0d's MBs up to group %0d's last not taken", what, b, hg));
     end
     // A full ring: the packer reports the stall
     if (!mot) env.pipe.stall(b, env.cyc);
@@ -733,8 +738,13 @@ class fv_sch_ut_test;
       env.clocks(200);
       if (fr.next_k[0] != kl + 1 || env.sb.in_run[0] || env.sb.run_ch.size() != r0 + 1 ||
           env.sb.run_groups[r0] != hg + 1 || env.sb.run_frm_end[r0]) begin
-        fv_sch_ut_log::error($sformatf("%s: the run did not end at group %0d %s %0d slots)", what,
-                                       hg, "(the next group needs all", stg));
+        fv_sch_ut_log::error($sformatf(
+                             "%s: the run did not end at group %0d %s %0d slots)",
+                             what,
+                             hg,
+                             "(the next group needs all",
+                             stg
+                             ));
       end
       if (env.vif.stat_preempted[b] !== 1'b1) begin
         fv_sch_ut_log::error($sformatf("%s: CH_STATUS.PREEMPTED not set", what));
@@ -747,20 +757,31 @@ class fv_sch_ut_test;
       else why = "free slots";
       for (int i = 0; i < 1000; i++) begin
         env.clocks(1);
+        ng = fr.ev_of_group(hg + 1);
         if (!bad && (fr.next_k[0] > kl || fr.next_k[1] > kl || fr.next_k[2] > kl ||
-                     fr.next_ev > fr.ev_of_group(hg + 1) || fr.next_rq > 4 * (hg + 1))) begin
+                     fr.next_ev > ng || fr.next_rq > 4 * (hg + 1))) begin
           bad = 1'b1;
           fv_sch_ut_log::error($sformatf(
                                "%s: group %0d's last MB issued while the next group has no %s %s",
-                               what, hg, why,
-                               $sformatf("(streams at k %0d %0d %0d, last MB %0d, %0d %s %0d)",
-                                         fr.next_k[0], fr.next_k[1], fr.next_k[2], kl, fr.next_ev,
-                                         "events, row QP requests", fr.next_rq)));
+                               what,
+                               hg,
+                               why,
+                               $sformatf(
+                                 "(streams at k %0d %0d %0d, last MB %0d, %0d %s %0d)",
+                                 fr.next_k[0],
+                                 fr.next_k[1],
+                                 fr.next_k[2],
+                                 kl,
+                                 fr.next_ev,
+                                 "events, row QP requests",
+                                 fr.next_rq
+                               )
+                               ));
         end
       end
       if (env.vif.stat_preempted[b] !== 1'b0) begin
-        fv_sch_ut_log::error($sformatf("%s: CH_STATUS.PREEMPTED set while the run holds its MB",
-                                       what));
+        fv_sch_ut_log::error($sformatf(
+                             "%s: CH_STATUS.PREEMPTED set while the run holds its MB", what));
       end
     end
     if (!mot && env.vif.stat_ring_stall[b] !== 1'b1) begin
@@ -770,24 +791,37 @@ class fv_sch_ut_test;
     lim = 5000;
     held_rt_ring(r, lim, lat, ri);
     if (lat < 0) begin
-      fv_sch_ut_log::error($sformatf("%s: real-time frame not started %0d cycles after %s", what,
-                                     lim, "its doorbell"));
+      fv_sch_ut_log::error(
+        $sformatf("%s: real-time frame not started %0d cycles after %s", what, lim, "its doorbell"
+        ));
     end else begin
       if (lat > bound) begin
-        fv_sch_ut_log::error($sformatf(
-                             "%s: real-time frame started %0d cycles after its doorbell, bound %0d",
-                             what, lat, bound));
+        fv_sch_ut_log::error(
+          $sformatf(
+          "%s: real-time frame started %0d cycles after its doorbell, bound %0d", what, lat, bound
+          ));
       end
       if (ri != r0 + 1 || env.sb.run_ch[r0] != b || env.sb.run_groups[r0] != hg + 1 ||
           env.sb.run_frm_end[r0]) begin
         fv_sch_ut_log::error($sformatf(
                              "%s: runs %p groups %p from %0d, expected %0d (%0d groups), then %0d",
-                             what, env.sb.run_ch, env.sb.run_groups, r0, b, hg + 1, r));
+                             what,
+                             env.sb.run_ch,
+                             env.sb.run_groups,
+                             r0,
+                             b,
+                             hg + 1,
+                             r
+                             ));
       end
       if (fr.next_k[0] != kl + 1) begin
         fv_sch_ut_log::error($sformatf(
                              "%s: channel %0d at k %0d when the real-time frame started, not %0d",
-                             what, b, fr.next_k[0], kl + 1));
+                             what,
+                             b,
+                             fr.next_k[0],
+                             kl + 1
+                             ));
       end
     end
     $display("[%0t] phase held, %s: real-time frame started %0d cycles after %s (bound %0d)",
@@ -798,12 +832,13 @@ class fv_sch_ut_test;
       for (int i = 0; i < 20000 && env.chans[r].codes.size() <= cr; i++) env.clocks(1);
       env.clocks(300);
       if (env.chans[r].codes.size() != cr + 1) begin
-        fv_sch_ut_log::error($sformatf("%s: the real-time frame did not complete while held",
-                                       what));
+        fv_sch_ut_log::error($sformatf("%s: the real-time frame did not complete while held", what
+                             ));
       end
       if (env.sb.run_ch.size() != r0 + 2) begin
-        fv_sch_ut_log::error($sformatf("%s: %0d runs before the release, expected 2", what,
-                                       env.sb.run_ch.size() - r0));
+        fv_sch_ut_log::error(
+          $sformatf("%s: %0d runs before the release, expected 2", what, env.sb.run_ch.size() - r0
+          ));
       end
       if (env.vif.stat_preempted[b] !== 1'b1) begin
         fv_sch_ut_log::error($sformatf("%s: CH_STATUS.PREEMPTED not set while preempted", what));
@@ -828,8 +863,9 @@ class fv_sch_ut_test;
       got_g.push_back(env.sb.run_groups[i]);
     end
     if (got_ch != exp_ch || got_g != exp_g) begin
-      fv_sch_ut_log::error($sformatf("%s: runs %p groups %p, expected %p groups %p", what, got_ch,
-                                     got_g, exp_ch, exp_g));
+      fv_sch_ut_log::error(
+        $sformatf("%s: runs %p groups %p, expected %p groups %p", what, got_ch, got_g, exp_ch, exp_g
+        ));
     end
     if (env.chans[b].codes.size() == 0 || env.chans[b].codes[$] != FV_ST_OK ||
         env.chans[b].done_seq[$] != db.seq || !fr.ended) begin
@@ -867,7 +903,10 @@ class fv_sch_ut_test;
     if (lat < 0 || lat > bound) begin
       fv_sch_ut_log::error($sformatf(
                            "held idle: real-time frame started %0d cycles after %s, bound %0d",
-                           lat, "its doorbell", bound));
+                           lat,
+                           "its doorbell",
+                           bound
+                           ));
     end
     $display("[%0t] phase held, idle: real-time frame started %0d cycles after %s (bound %0d)",
              $time, lat, "its doorbell", bound);
