@@ -672,6 +672,22 @@ expected values come from sw/regs/fv_venc_regs.csv.
      - ``fv_venc_enc_big_slice_multicam``, ``fv_venc_enc_big_slice_sensor``
      - top
      - registered
+   * - CH_ABORT or CTRL.SOFT_RST of a best-effort frame whose unread 2,048-byte ring holds its
+       next group's staging slots (one-row slices of 48-wide noise at QP 10, quantum 255): the
+       run holding its second group's last MB (CH_STG_SLOT_CNT 8, 48x192), or the frame
+       preempted at its first group (_pre: COUNT 4, 48x128); another channel meanwhile
+       (best-effort rung while the MB is held, real-time coded while the frame is preempted)
+     - held: the MB's source bytes and the later rows unread, BUSY, RING_STALL, PREEMPTED 0, the
+       other channel not started; preempted: PREEMPTED 1, the other channel's frames complete;
+       abort: ABORT_DONE within the T_AD bound of the abort sequence (from the write, or from the
+       run's last row record in the packer), ring unread until then, FSTAT ABORTED with a prefix
+       of slices, PREEMPTED 0, no row of the frame after the run; soft reset: the checks of
+       ``fv_venc_enc_soft_rst_multicam``; then an IDR frame of the channel and the other
+       channel's frames bit-exact and decoded by ffmpeg
+     - ``fv_venc_enc_held_abort_multicam``, ``_sensor``, ``fv_venc_enc_held_abort_pre_*``,
+       ``fv_venc_enc_held_soft_rst_*``, ``fv_venc_enc_held_soft_rst_pre_*``
+     - top
+     - registered
    * - CH_ABORT, or a bus error of the frame's RECW, COLW or STGW writes, swept over 0 to 60 core
        cycles across a slice's last ring write responses and its slice-table record write (24
        and 48 IDR frames, STAB_N = 8, tables pre-filled with a marker)

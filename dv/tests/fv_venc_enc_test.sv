@@ -107,6 +107,11 @@ class fv_venc_enc_test #(
   virtual function void recw_event(bit req, bit rsp);
   endfunction
 
+  // Row record of vlc to nal (vlc_nal_row) seen by the harness: channel, MB row, its RUN_LAST
+  // flag, core cycle; for tests that time an abort's drain from the run's last row record.
+  virtual function void row_event(int ch, int mby, bit run_last, longint cycle);
+  endfunction
+
   // Change of sch_abort seen by the harness (bit t: the frame of tag t is aborted), at core cycle
   // cycle; for tests that time an abort's effect.
   virtual function void abort_event(int bits, longint cycle);

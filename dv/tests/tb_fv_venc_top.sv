@@ -12,7 +12,7 @@
 // environment package) it also runs the encoding tests: +fv_test=<ipp|src_nv12|src_i420|crop|
 // slice_row|slice_group|slice_frame|pan|axi_random|ring_wrap_ep|ring_full|dbf_idc|qp|ipb|
 // ipb_mix|dbf_pic|i16|perf|lat100|bus_error|abort|abort_recw|big_slice|stab_abort|
-// stab_bus_error|ref_i|rc|regul|regwin|axi_limits|soft_rst|rt_start|grp_first>.
+// stab_bus_error|ref_i|rc|regul|regwin|axi_limits|soft_rst|rt_start|grp_first|held_abort>.
 // For perf, three probes report to the test (fv_venc_enc_perf_test): each MB's coarse-search
 // entry (the src_ime_mb handshake inside fv_venc_pipe), nal's slice-done records (nal_sch_sdn,
 // ABT = 0) and the APB-domain event records that set CH_INT_STATUS.SLICE_DONE (at the next PCLK
@@ -21,8 +21,10 @@
 // responses of dbf's RECW client port (counted by fv_venc_enc_abort_recw_test), a sixth every
 // change of sch_abort (doc/interfaces.rst, abort, status and frame done) with the core cycle
 // (fv_venc_enc_stab_race_test times the abort's effect with it); a seventh hands every MB
-// command taken by src (sch_src_mbc) to the real-time start test. They observe the design
-// and drive nothing.
+// command taken by src (sch_src_mbc) to the real-time start test, an eighth every row record of
+// vlc to nal (vlc_nal_row: channel, MB row, RUN_LAST) to every encoding test
+// (fv_venc_enc_held_abort_test times an abort's drain with it). They observe the design and
+// drive nothing.
 `timescale 1ns / 1ps
 
 `ifdef FV_CFG_SENSOR
@@ -262,6 +264,19 @@ module tb_fv_venc_top;
   assign probe_mbc_take = u_dut.u_venc.sch_src_mbc_valid && u_dut.u_venc.sch_src_mbc_ready;
   assign probe_mbc_data = u_dut.u_venc.sch_src_mbc_data;
 
+  wire                 probe_row_take;
+  wire [FV_ROWR_W-1:0] probe_row_data;
+  assign probe_row_take = u_dut.u_venc.u_pipe.vlc_nal_row_valid &&
+      u_dut.u_venc.u_pipe.vlc_nal_row_ready;
+  assign probe_row_data = u_dut.u_venc.u_pipe.vlc_nal_row_data;
+
+  always @(posedge vif.core_clk) begin
+    if (enc_cur != null && probe_row_take)
+      enc_cur.row_event(int'(probe_row_data[FV_ROWR_CH_LSB+:FV_ROWR_CH_W]),
+                        int'(probe_row_data[FV_ROWR_MBY_LSB+:FV_ROWR_MBY_W]),
+                        probe_row_data[FV_ROWR_FLG_LSB+FV_RWF_RUN_LAST], vif.core_cycle);
+  end
+
   // MB commands taken by src (the dispatch of an MB) for the real-time start test
   always @(posedge vif.core_clk) begin
     if (rt_start_test != null && probe_mbc_take)
@@ -446,6 +461,11 @@ module tb_fv_venc_top;
       "grp_first": begin
         grp_first_test = new(vif, axi, apb, cfg, name);
         enc_test       = grp_first_test;
+      end
+      "held_abort": begin
+        fv_venc_enc_held_abort_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) held_test;
+        held_test = new(vif, axi, apb, cfg, name);
+        enc_test  = held_test;
       end
       default: found = 1'b0;
     endcase
