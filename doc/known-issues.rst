@@ -251,6 +251,13 @@ Weaknesses
   registers after the reset and a bit-exact restart. Neither records whether a write burst was
   in its data phase at the reset, so the WSTRB-zero completion of such a burst is checked only by
   the memory-port unit test (phase drain) and the bound assertion a_drain_wstrb of fv_mem_chk.
+- ``fv_venc_enc_held_soft_rst_*`` and ``_pre_*``: at the CTRL.SOFT_RST write the best-effort
+  channel waits for ring space and the other channel is idle or not started, so the write-strobe
+  drain check sees no write beat after the write (0 in every run); those tests check the
+  reset's completion, the registers after it and the restart. ``fv_venc_enc_held_abort_*``: reads
+  of an aborted frame not yet issued complete inside the block, so their check that no source
+  byte of the rows after the aborted run is read on AXI cannot see a group coded after the abort;
+  the row-record count (no row record of those rows before ABORT_DONE) does.
 - Reference model: its staging-slot image follows an earlier revision of doc/formats.rst in
   places; the scoreboard compares byte streams and reconstructions only, not staging slots.
 - Sensor-node: coding rows in turn makes every P and B MB wait for its left neighbor's mode

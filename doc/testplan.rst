@@ -678,12 +678,12 @@ expected values come from sw/regs/fv_venc_regs.csv.
        preempted at its first group (_pre: COUNT 4, 48x128); another channel meanwhile
        (best-effort rung while the MB is held, real-time coded while the frame is preempted)
      - held: the MB's source bytes and the later rows unread, BUSY, RING_STALL, PREEMPTED 0, the
-       other channel not started; preempted: PREEMPTED 1, the other channel's frames complete;
-       abort: ABORT_DONE within the T_AD bound of the abort sequence (from the write, or from the
-       run's last row record in the packer), ring unread until then, FSTAT ABORTED with a prefix
-       of slices, PREEMPTED 0, no row of the frame after the run; soft reset: the checks of
-       ``fv_venc_enc_soft_rst_multicam``; then an IDR frame of the channel and the other
-       channel's frames bit-exact and decoded by ffmpeg
+       other channel not started; preempted: PREEMPTED and RING_STALL 1, the other channel's
+       frames complete; abort: ABORT_DONE within the T_AD bound of the abort sequence (from the
+       write, or from the run's last row record in the packer), ring unread until then, FSTAT
+       ABORTED with a prefix of slices, PREEMPTED 0, no row of the frame after the run; soft
+       reset: the checks of ``fv_venc_enc_soft_rst_multicam``; then an IDR frame of the channel
+       and the other channel's frames bit-exact and decoded by ffmpeg
      - ``fv_venc_enc_held_abort_multicam``, ``_sensor``, ``fv_venc_enc_held_abort_pre_*``,
        ``fv_venc_enc_held_soft_rst_*``, ``fv_venc_enc_held_soft_rst_pre_*``
      - top

@@ -13,9 +13,9 @@
 //    RING_STALL 1, PREEMPTED 0. Channel 0 (o, best-effort) is then rung; b's run must hold on
 //    (its quantum is not reached): no source read of o, b still held, OtherHoldCycles later.
 //  - 4 (preempted): CH_STG_SLOT_CNT 4, 48x128 (two groups). The run ends at its first group and
-//    the frame is preempted: CH_STATUS.PREEMPTED of b must read 1 within StateCycles, rows 4 to 7
-//    unread. Channel 0 (o, real-time) is then rung and its frames must complete while b stays
-//    preempted with its ring full.
+//    the frame is preempted: CH_STATUS.PREEMPTED and RING_STALL of b must both read 1 within
+//    StateCycles, rows 4 to 7 unread. Channel 0 (o, real-time) is then rung and its frames
+//    must complete while b stays preempted with its ring full.
 // End (+held_end=<abort|soft_rst>):
 //  - abort: CH_ABORT of b. ABORT_DONE within T_AD = 400 + ceil(L / B) + 4 P + 16 R + 8 Q + 2 M
 //    core cycles (doc/registers.rst, abort sequence; L and P of the waiting slice, the one that
@@ -88,6 +88,7 @@ class fv_venc_enc_held_abort_test #(
   bit state_ok;
   bit stall_ok;
   longint state_cycle;
+  longint pre_cycle;  // first read of CH_STATUS.PREEMPTED = 1 of b, from its doorbell
   int wp_before;
   int wait_slice;  // slice that starts at b's CH_BS_WR_PTR
   longint t_ad;
@@ -127,6 +128,7 @@ class fv_venc_enc_held_abort_test #(
     state_ok         = 1'b0;
     stall_ok         = 1'b0;
     state_cycle      = -1;
+    pre_cycle        = -1;
     wp_before        = -1;
     wait_slice       = -1;
     t_ad             = 0;
@@ -332,15 +334,29 @@ class fv_venc_enc_held_abort_test #(
       if (!state_ok)
         env.fail($sformatf("b's source reads did not stop within %0d core cycles", StateCycles));
     end else begin
+      // PREEMPTED rises at the first group's last MB (the group's own rows hold slots), before
+      // the ring fills; the state is taken once RING_STALL is 1 as well
       while (!state_ok && env.vif.core_cycle - t0 < StateCycles) begin
         env.wait_core(PollStep);
         env.rd_ok(bc.ca("CH_STATUS"), st);
-        state_ok = st[env.rm.lsb("CH_STATUS.PREEMPTED")];
+        if (st[env.rm.lsb("CH_STATUS.PREEMPTED")] && pre_cycle < 0)
+          pre_cycle = env.vif.core_cycle - t0;
+        state_ok = st[env.rm.lsb("CH_STATUS.PREEMPTED")] && st[env.rm.lsb("CH_STATUS.RING_STALL")];
       end
       if (!state_ok)
         env.fail($sformatf(
-                 "CH_STATUS.PREEMPTED of b still 0 %0d core cycles after its doorbell", StateCycles
+                 "CH_STATUS 0x%08h of b %0d core cycles after its doorbell: %s",
+                 st,
+                 StateCycles,
+                 "PREEMPTED and RING_STALL not both 1"
                  ));
+      else
+        $display(
+          "%t %s: CH_STATUS.PREEMPTED of b read 1 %0d core cycles after its doorbell",
+          $time,
+          name,
+          pre_cycle
+        );
     end
     state_cycle = env.vif.core_cycle - t0;
     check_state("at the state");
