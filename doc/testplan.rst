@@ -769,6 +769,21 @@ of cycles, cross-ID reordering and interleaving.
        in every group)
      - top, cmd
      - registered
+   * - Real-time frame start within 1,500 cycles of its doorbell while a best-effort channel's
+       bitstream ring stays full (race: preemption with a full bitstream ring), 100-cycle read
+       latency: the best-effort run stops at a group end whose next group's staging slots are
+       held by rows the full ring cannot take
+     - best-effort 48x128 noise IDR frame at QP 10 (CH_STG_SLOT_CNT 4; 48x192 with 8, three
+       groups), 2,048-byte ring, one-row slices, CH_BS_RD_PTR not moved; the real-time 32x32 IDR
+       frame rung 4,000 cycles after the best-effort channel's last source read, its ring read
+       30,000 cycles later: RING_STALL at the doorbell, doorbell to T_START (src taking the
+       frame's first MB; the status area's T_START agrees) against 1,500, the real-time frame
+       complete before the ring read, CH_STATUS.PREEMPTED 1 while it waits or runs, the
+       best-effort frame resumed after the ring read and bit-exact
+     - ``fv_venc_enc_rt_held_ring_multicam``, ``fv_venc_enc_rt_held_ring_sensor``,
+       ``fv_venc_enc_rt_held_ring_s8_multicam``, ``fv_venc_enc_rt_held_ring_s8_sensor``
+     - top
+     - registered
    * - Slice NAL unit in memory with its interrupt within 2,500 cycles of its last MB entering
        coarse search
      - per slice (from the src-to-ime handshake of the slice's last MB to the irq edge of its

@@ -12,7 +12,7 @@
 // environment package) it also runs the encoding tests: +fv_test=<ipp|src_nv12|src_i420|crop|
 // slice_row|slice_group|slice_frame|pan|axi_random|ring_wrap_ep|ring_full|dbf_idc|qp|ipb|
 // ipb_mix|dbf_pic|i16|perf|lat100|bus_error|abort|abort_recw|big_slice|stab_abort|
-// stab_bus_error|ref_i|rc|regul|regwin|axi_limits|soft_rst|rt_start|grp_first>.
+// stab_bus_error|ref_i|rc|regul|regwin|axi_limits|soft_rst|rt_start|grp_first|rt_held_ring>.
 // For perf, three probes report to the test (fv_venc_enc_perf_test): each MB's coarse-search
 // entry (the src_ime_mb handshake inside fv_venc_pipe), nal's slice-done records (nal_sch_sdn,
 // ABT = 0) and the APB-domain event records that set CH_INT_STATUS.SLICE_DONE (at the next PCLK
@@ -21,8 +21,8 @@
 // responses of dbf's RECW client port (counted by fv_venc_enc_abort_recw_test), a sixth every
 // change of sch_abort (doc/interfaces.rst, abort, status and frame done) with the core cycle
 // (fv_venc_enc_stab_race_test times the abort's effect with it); a seventh hands every MB
-// command taken by src (sch_src_mbc) to the real-time start test. They observe the design
-// and drive nothing.
+// command taken by src (sch_src_mbc) to the real-time start tests (rt_start, rt_held_ring). They
+// observe the design and drive nothing.
 `timescale 1ns / 1ps
 
 `ifdef FV_CFG_SENSOR
@@ -229,6 +229,7 @@ module tb_fv_venc_top;
   fv_venc_enc_rt_start_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) rt_start_test;
   wire probe_mbc_take;
   wire [FV_MBH_W-1:0] probe_mbc_data;
+  fv_venc_enc_rt_held_ring_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) rt_held_test;
 
   assign probe_ime_take = u_dut.u_venc.u_pipe.src_ime_mb_valid &&
       u_dut.u_venc.u_pipe.src_ime_mb_ready;
@@ -269,6 +270,14 @@ module tb_fv_venc_top;
                                 probe_mbc_data[FV_MBH_FLG_LSB+FV_MBF_FRM_FIRST],
                                 probe_mbc_data[FV_MBH_FLG_LSB+FV_MBF_GRP_FIRST],
                                 probe_mbc_data[FV_MBH_FLG_LSB+FV_MBF_GRP_LAST], vif.core_cycle);
+  end
+
+  always @(posedge vif.core_clk) begin
+    if (rt_held_test != null && probe_mbc_take)
+      rt_held_test.mb_dispatch(int'(probe_mbc_data[FV_MBH_CH_LSB+:FV_MBH_CH_W]),
+                               int'(probe_mbc_data[FV_MBH_FLG_LSB+:FV_MBH_FLG_W]),
+                               probe_mbc_data[FV_MBH_FLG_LSB+FV_MBF_FRM_FIRST],
+                               int'(probe_mbc_data[FV_MBH_MBY_LSB+:FV_MBH_MBY_W]), vif.core_cycle);
   end
 
   always @(posedge vif.core_clk) begin
@@ -446,6 +455,10 @@ module tb_fv_venc_top;
       "grp_first": begin
         grp_first_test = new(vif, axi, apb, cfg, name);
         enc_test       = grp_first_test;
+      end
+      "rt_held_ring": begin
+        rt_held_test = new(vif, axi, apb, cfg, name);
+        enc_test     = rt_held_test;
       end
       default: found = 1'b0;
     endcase
