@@ -17,6 +17,10 @@
 // write completes on APB; T_START of a frame is the dispatch of its first MB (FRM_FIRST), and the
 // status area's T_START tick must equal it up to one constant offset for both frames. Checks:
 //  - at the doorbell channel 0's ring is stalled (CH_STATUS.RING_STALL) and its frame unfinished;
+//  - channel 0's run stops where doc/sched.rst (run end) puts it: with 4 slots at the end of its
+//    first group (RUN_LAST), before the doorbell; with 8 slots with its second group's last MB
+//    held until the doorbell, then dispatched as the run's last before channel 1's first MB; no
+//    group of channel 0 starts between the doorbell write and channel 1's first MB;
 //  - channel 1's T_START at most 1,500 core cycles after the doorbell, and before the ring read;
 //  - channel 1's frame completes (CH_DESC_TAIL seen moved) before the ring read;
 //  - channel 0's CH_STATUS.PREEMPTED, polled on APB from the doorbell to the ring read, reads 1
@@ -52,6 +56,8 @@ class fv_venc_enc_rt_held_ring_test #(
   localparam int GrpRows = 4;
   localparam int SrcId = 1;  // AXI ID of client SRC (doc/interfaces.rst)
   localparam int FlgRunFirst = 2;  // FV_MBF_RUN_FIRST (doc/interfaces.rst, MB header flags)
+  localparam int FlgRunLast = 3;  // FV_MBF_RUN_LAST
+  localparam int FlgGrpFirst = 4;  // FV_MBF_GRP_FIRST
 
   int slots;  // CH_STG_SLOT_CNT of channel 0
   int be_h;
@@ -67,14 +73,16 @@ class fv_venc_enc_rt_held_ring_test #(
   // Observed dispatches
   longint first_disp[int][$];  // per channel: dispatch of each frame's first MB
   int be_n;  // MBs of channel 0 dispatched
-  int be_n_at_db;
-  int be_row_at_db;  // MB row of channel 0's last MB dispatched before the doorbell
-  int be_n_db_rt;  // MBs of channel 0 dispatched after the doorbell, before channel 1's first
+  longint be_cyc[$];  // per MB of channel 0 in dispatch order: cycle, flags, MB row
+  int be_flg[$];
+  int be_row[$];
+  int be_n_at_db;  // MBs of channel 0 dispatched when the doorbell write starts
   longint rt_first;
   longint be_resume;  // dispatch of channel 0's first RUN_FIRST MB after the doorbell
   int be_resume_row;
   int be_resume_n;  // MBs of channel 0 dispatched before it
-  // Doorbell and ring read
+  // Doorbell (start of the CH_DESC_HEAD write, its completion) and ring read
+  longint db_start;
   longint db_cycle;
   longint release_cycle;
   bit [31:0] st_at_db;  // channel 0's CH_STATUS read right after the doorbell
@@ -100,8 +108,7 @@ class fv_venc_enc_rt_held_ring_test #(
     max_src_gap   = 0;
     be_n          = 0;
     be_n_at_db    = -1;
-    be_row_at_db  = -1;
-    be_n_db_rt    = 0;
+    db_start      = -1;
     rt_first      = -1;
     be_resume     = -1;
     be_resume_row = -1;
@@ -125,9 +132,10 @@ class fv_venc_enc_rt_held_ring_test #(
       env.fail($sformatf("MB of channel %0d dispatched, no frame planned there", ch));
       return;
     end
-    if (db_cycle < 0) be_row_at_db = mby;
-    else if (rt_first < 0) be_n_db_rt++;
-    if (db_cycle >= 0 && be_resume < 0 && flags[FlgRunFirst]) begin
+    be_cyc.push_back(cyc);
+    be_flg.push_back(flags);
+    be_row.push_back(mby);
+    if (db_start >= 0 && be_resume < 0 && flags[FlgRunFirst]) begin
       be_resume     = cyc;
       be_resume_row = mby;
       be_resume_n   = be_n;
@@ -234,6 +242,7 @@ class fv_venc_enc_rt_held_ring_test #(
     if (done) return;
     be_n_at_db = be_n;
     done_at_db = be.n_done;
+    db_start   = env.vif.core_cycle;
     rt.ring_next();
     db_cycle = rt.ring_cycle[$];
     $display("%t %s: doorbell of channel 1 at core cycle %0d, %0d after channel 0's last %s %0d",
@@ -257,6 +266,53 @@ class fv_venc_enc_rt_held_ring_test #(
   virtual function void report_expired();
     $display("%s: doorbell %0d, ring read %0d, channel 1 first MB %0d, channel 0 %0d MBs %s", name,
              db_cycle, release_cycle, rt_first, be_n, "dispatched");
+  endfunction
+
+  // MBs of channel 0 dispatched from the start of the doorbell write to channel 1's first MB.
+  function int be_n_between();
+    int n = 0;
+    foreach (be_cyc[i]) if (be_cyc[i] >= db_start && (rt_first < 0 || be_cyc[i] < rt_first)) n++;
+    return n;
+  endfunction
+
+  // Where channel 0's run stops (doc/sched.rst, run end). With 4 slots its next group needs every
+  // slot of the channel and they are not free at the decision (rows held by the full ring): the
+  // run ends at its first group, before the doorbell. With 8 slots the run continues past its
+  // first group (its four slots are free) and holds the second group's last MB, as the third
+  // group's slots are not free but CH_STG_SLOT_CNT - 1 covers it; the doorbell ends the run at
+  // that MB, before channel 1's first MB. No further group of channel 0 starts between the
+  // doorbell and channel 1's first MB (doc/sched.rst, real-time start latency).
+  function void check_stop();
+    int grp_mbs = BeW / 16 * GrpRows;
+    int stop = (slots == 4) ? grp_mbs : 2 * grp_mbs - 1;
+    if (be_n_at_db != stop) begin
+      env.fail($sformatf(
+               "channel 0 had %0d MBs dispatched at the doorbell; its run stops at %0d %s",
+               be_n_at_db,
+               stop,
+               slots == 4 ? "(the end of its first group)" : "(its second group's last MB held)"
+               ));
+      return;
+    end
+    if (slots == 4 && !be_flg[stop-1][FlgRunLast])
+      env.fail("channel 0's first group ended without RUN_LAST (the run did not end there)");
+    if (slots == 8) begin
+      if (be_cyc.size() <= stop || !be_flg[stop][FlgRunLast] ||
+          (rt_first >= 0 && be_cyc[stop] > rt_first))
+        env.fail("channel 0's held MB was not dispatched as its run's last before channel 1 ran");
+      else
+        $display(
+          "%s: channel 0's held MB (the second group's last, RUN_LAST) dispatched at %s",
+          name,
+          $sformatf(
+            "core cycle %0d; doorbell write from %0d to %0d", be_cyc[stop], db_start, db_cycle
+          )
+        );
+    end
+    foreach (be_cyc[i])
+    if (be_cyc[i] >= db_start && rt_first >= 0 && be_cyc[i] < rt_first && be_flg[i][FlgGrpFirst])
+      env.fail($sformatf("channel 0's MB %0d (a group's first) dispatched before channel 1 ran", i
+               ));
   endfunction
 
   virtual function void check_end();
@@ -305,19 +361,19 @@ class fv_venc_enc_rt_held_ring_test #(
     if (rt.done_cycle.size() > 0) rt_done = rt.done_cycle[0];
     // The race: channel 0 stalled on its ring, its frame unfinished, at the doorbell
     $display(
-      "%s: at the doorbell: channel 0 CH_STATUS 0x%08h, %0d of %0d MBs dispatched %s %0d, %s",
-      name, st_at_db, be_n_at_db, be_mbs, "(last in MB row", be_row_at_db,
+      "%s: at the doorbell: channel 0 CH_STATUS 0x%08h, %0d of %0d MBs dispatched %s %0d, %s", name,
+      st_at_db, be_n_at_db, be_mbs, "(last in MB row", be_n_at_db > 0 ? be_row[be_n_at_db-1] : -1,
       $sformatf("%0d source reads, largest gap between them %0d core cycles)", n_src, max_src_gap));
     if (!st_at_db[env.rm.lsb("CH_STATUS.RING_STALL")])
       env.fail("channel 0's CH_STATUS.RING_STALL was 0 right after the doorbell");
-    if (done_at_db != 0 || be_n_at_db >= be_mbs || be_n_at_db < BeW / 16 * GrpRows)
+    if (done_at_db != 0 || be_n_at_db >= be_mbs)
       env.fail($sformatf(
-               "channel 0 had %0d of %0d MBs dispatched and %0d frames done at the doorbell %s",
+               "channel 0 had %0d of %0d MBs dispatched and %0d frames done at the doorbell",
                be_n_at_db,
                be_mbs,
-               done_at_db,
-               "(at least one group and not the frame)"
+               done_at_db
                ));
+    check_stop();
     // Real-time start
     if (rt_first < 0) env.fail("channel 1's first MB was never dispatched");
     else begin
@@ -325,8 +381,8 @@ class fv_venc_enc_rt_held_ring_test #(
                name, rt_first - db_cycle, "(bound ", Bound,
                $sformatf(
                  "), %0d before channel 0's ring read; status T_START %0d; %0d MBs of channel 0 %s",
-                 release_cycle - rt_first, rt.t_start.size() > 0 ? rt.t_start[0] : 0, be_n_db_rt,
-                 "dispatched between the doorbell and it"));
+                 release_cycle - rt_first, rt.t_start.size() > 0 ? rt.t_start[0] : 0,
+                 be_n_between(), "dispatched from the doorbell write's start to it"));
       if (rt_first - db_cycle > Bound)
         env.fail($sformatf(
                  "channel 1: T_START %0d core cycles after its doorbell, bound %0d",
