@@ -1,7 +1,9 @@
 // fv_sch_bind: binds fv_sch_chk to every instance of fv_sch_cmd (command processor). The
 // checker reads the module's ports and a few of its internal nets (table write port and
 // retirement, the sequencer's header push and group-event register, the staging counters, the
-// run start, the start engine's pre-check flag, the completion records and the slots).
+// run start, the start engine's pre-check flag, the completion records and the slots; for the
+// best-effort readiness checks the sequencer's state and header register valid, d16_ok, the
+// preempted frames and their next group rows).
 // File lists that read this file also read dv/assert/top/fv_chk_log_pkg.sv and
 // dv/assert/sched/fv_sch_chk.sv.
 bind fv_sch_cmd fv_sch_chk #(
@@ -83,6 +85,14 @@ bind fv_sch_cmd fv_sch_chk #(
   .cpl_push    (dma_st_valid && dma_st_ready),
   .cpl_ch      (dma_st_data[FV_CH_W-1:0]),
   .slot_full   (dma_slot_full),
+  .st_run_tag  (st_run_tag),
+  .st_run_ch   (st_run_ch),
+  .st_run_ent  (st_run_ent),
+  .seq_state   (u_seq.sq_q),
+  .seq_hv      (u_seq.hv_q),
+  .d16_ok      (d16_ok),
+  .seq_pre     (seq_pre),
+  .seq_res_gy  (seq_res_gy),
   .stat_busy   (sch_stat_busy),
   .stat_tail   (sch_stat_tail),
   .reg_ch_en   (sch_reg_ch_en)

@@ -11,7 +11,10 @@
 // run starts only on an idle sequencer, a best-effort run commits only with seq_disp_ok (its
 // first MB dispatched at once), a pre-check never starts one, a completion record
 // is only made for a channel whose descriptor slot is full, and CH_STATUS.BUSY falls only in
-// the cycle CH_DESC_TAIL advances, and CH_CTRL.EN rises only while BUSY is 0.
+// the cycle CH_DESC_TAIL advances, and CH_CTRL.EN rises only while BUSY is 0; a best-effort run
+// starts, and waits in the sequencer's group wait, only while its group can start at once (free
+// slots for the group's rows, d16 final), and its group-start events come at most 5 cycles after
+// its start and 4 after the previous group's last MB enters the header register.
 // Bound by dv/assert/sched/fv_sch_bind.sv; violations go through fv_chk_log_pkg.
 module fv_sch_chk #(
   parameter int NUM_CH           = 8,       // channels (descriptor rings)
@@ -94,7 +97,15 @@ module fv_sch_chk #(
   stat_busy,
   stat_tail,
   reg_ch_en,
-  slot_full
+  slot_full,
+  st_run_tag,
+  st_run_ch,
+  st_run_ent,
+  seq_state,
+  seq_hv,
+  d16_ok,
+  seq_pre,
+  seq_res_gy
 );
 
   // Configuration constants under their CFG_* names for the include files
@@ -192,6 +203,15 @@ module fv_sch_chk #(
   input logic [NUM_CH*16-1:0] stat_tail;  // CH_DESC_TAIL
   input logic [NUM_CH-1:0] reg_ch_en;  // CH_CTRL.EN copy (register file)
   input logic [NUM_CH-1:0] slot_full;  // descriptor slot holds descriptor TAIL
+  // Best-effort group readiness
+  input logic [FV_TAG_W-1:0] st_run_tag;  // tag of the run that starts
+  input logic [FV_CH_W-1:0] st_run_ch;  // its channel
+  input logic [FV_FTB_W-1:0] st_run_ent;  // its table entry
+  input logic [3:0] seq_state;  // sequencer state (1: group wait)
+  input logic seq_hv;  // the sequencer's MB header register holds an MB
+  input logic [NUM_CH-1:0] d16_ok;  // belt offset d16 of the channel is final
+  input logic [NUM_CH-1:0] seq_pre;  // CH_STATUS.PREEMPTED
+  input logic [NUM_CH*FV_MBY_W-1:0] seq_res_gy;  // next group row of the preempted frame
 
   import fv_chk_log_pkg::*;
 
@@ -488,5 +508,165 @@ module fv_sch_chk #(
   a_w_last :
   assert property (w_valid |-> w_last == (w_cnt == 5'(ST_BEATS - 1)))
   else fv_chk_log::report("sch_w_last", "status write burst length wrong");
+
+  // ---- Best-effort runs never wait before a group (doc/sched.rst, MB sequencer, run end) -----
+  // The checker's own view of the sequencer's run, from the run start and the MB headers: its
+  // class, channel, frame type, H_mb - 1 and the first row of its current or next group (0 for
+  // a new frame, the preempted frame's next group row for a resumption, 4 more after each
+  // group's last MB). A group can start at once when CH_STG_SLOT_CNT minus the channel's slots
+  // in use is at least the group's rows, min(4, H_mb - group row), and, for a P or B frame after
+  // the frame's first group, d16 of the channel is final.
+  localparam logic [3:0] SQ_GWAIT = 4'd1;  // the sequencer's group wait
+  localparam int GRP_LAST_B = FV_MBH_FLG_LSB + FV_MBF_GRP_LAST;
+  localparam int RUN_LAST_B = FV_MBH_FLG_LSB + FV_MBF_RUN_LAST;
+
+  logic                  run_be_q;  // the run is best-effort
+  logic [  FV_TAG_W-1:0] run_tag_q;
+  logic [   FV_CH_W-1:0] run_ch_q;
+  logic [FV_FTYPE_W-1:0] run_ft_q;
+  logic [  FV_MBY_W-1:0] run_hm1_q;  // H_mb - 1
+  logic [  FV_MBY_W-1:0] run_gy_q;  // first row of the group in progress or next
+  logic                  hv_d;  // header register valid, previous cycle
+  logic                  hpush_d;  // header pushed, previous cycle
+  logic                  hdr_new;  // the header register holds a newly issued MB
+  logic                  hdr_glast;  // ... the last MB of a group
+  logic [  FV_MBY_W-1:0] gw_gy;  // first row of the group the sequencer waits for
+  logic                  st_be;  // the run that starts is best-effort
+  logic [  FV_MBY_W-1:0] st_gy;  // first row of its first group
+  int                    gw_free;  // free slots of the run's channel
+  int                    gw_rows;  // rows of the group waited for
+  logic                  gw_d16;  // its belt offset condition
+  int                    st_free;  // the same for the run that starts
+  int                    st_rows;
+  logic                  st_d16;
+
+  // Rows of the group at row gy of a frame of hm1 + 1 MB rows: min(4, H_mb - gy)
+  function automatic int grp_rows(input logic [FV_MBY_W-1:0] hm1, input logic [FV_MBY_W-1:0] gy);
+    int r;
+    r = int'(hm1) + 1 - int'(gy);
+    return (r > 4) ? 4 : r;
+  endfunction
+
+  assign hdr_new = seq_hv && (!hv_d || hpush_d);
+  assign hdr_glast = hdr_new && seq_hdata[GRP_LAST_B];
+  assign gw_gy = run_gy_q + (hdr_glast ? FV_MBY_W'(4) : FV_MBY_W'(0));
+  assign gw_free = int'(stg_cnt[run_ch_q*5 +: 5]) - int'(stg_used[run_ch_q*5 +: 5]);
+  assign gw_rows = grp_rows(run_hm1_q, gw_gy);
+  assign gw_d16 = (run_ft_q == FV_FTYPE_I) || (gw_gy == '0) || d16_ok[run_ch_q];
+  assign st_be = st_run_ent[FV_FTB_CLS_LSB +: FV_FTB_CLS_W] == FV_CLS_BE;
+  assign st_gy = st_run_ent[FV_FTB_RUNR_LSB] ? seq_res_gy[st_run_ch*FV_MBY_W +: FV_MBY_W] : '0;
+  assign st_free = int'(stg_cnt[st_run_ch*5 +: 5]) - int'(stg_used[st_run_ch*5 +: 5]);
+  assign st_rows = grp_rows(st_run_ent[FV_FTB_MBHM1_LSB +: FV_FTB_MBHM1_W], st_gy);
+  assign st_d16 = (st_run_ent[FV_FTB_FT_LSB +: FV_FTB_FT_W] == FV_FTYPE_I) || (st_gy == '0) ||
+      d16_ok[st_run_ch];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_be_q  <= 1'b0;
+      run_tag_q <= '0;
+      run_ch_q  <= '0;
+      run_ft_q  <= FV_FTYPE_I;
+      run_hm1_q <= '0;
+      run_gy_q  <= '0;
+      hv_d      <= 1'b0;
+      hpush_d   <= 1'b0;
+    end else begin
+      hv_d    <= seq_hv;
+      hpush_d <= seq_hpush;
+      if (st_run_valid) begin
+        run_be_q  <= st_be;
+        run_tag_q <= st_run_tag;
+        run_ch_q  <= st_run_ch;
+        run_ft_q  <= st_run_ent[FV_FTB_FT_LSB +: FV_FTB_FT_W];
+        run_hm1_q <= st_run_ent[FV_FTB_MBHM1_LSB +: FV_FTB_MBHM1_W];
+        run_gy_q  <= st_gy;
+      end else if (hdr_glast) begin
+        run_gy_q <= gw_gy;
+      end
+    end
+  end
+
+  function automatic string rdy_msg(input int ch, input int gy, input int free, input int rows,
+                                    input logic d16);
+    return
+      $sformatf("ch %0d group row %0d free slots %0d rows %0d d16 ok %0b", ch, gy, free, rows, d16);
+  endfunction
+  // A best-effort run in the group wait can start its group at once, so it leaves the wait in
+  // the next cycle.
+  a_be_gwait :
+  assert property (seq_state == SQ_GWAIT && run_be_q |-> gw_free >= gw_rows && gw_d16)
+  else
+    fv_chk_log::report("sch_be_gwait", $sformatf(
+                       "best-effort run in the group wait: %s",
+                       rdy_msg(
+                         int'(run_ch_q), int'(gw_gy), gw_free, gw_rows, gw_d16
+                       )
+                       ));
+  // A best-effort run starts only when its first group can start at once.
+  a_be_start_rdy :
+  assert property (st_run_valid && st_be |-> st_free >= st_rows && st_d16)
+  else
+    fv_chk_log::report("sch_be_start_rdy", $sformatf(
+                       "best-effort run starts unready: %s",
+                       rdy_msg(
+                         int'(st_run_ch), int'(st_gy), st_free, st_rows, st_d16
+                       )
+                       ));
+
+  // ---- Group-start event timing of a best-effort run (doc/sched.rst, MB sequencer) ---------
+  // Black-box bound from the sequencer's state sequence: after a best-effort run's start
+  // (cycle S), one cycle of group wait, then GCALC, GBT and GSEND: the first group-start event
+  // is valid at the latest in cycle S + 5. After a group's last MB of a run that continues,
+  // first held in the header register in cycle H (the group wait), the next group's event is
+  // valid at the latest in cycle H + 4. An event that came earlier counts (events may run
+  // ahead). A group-start event is a new event (not one held from the previous cycle) of the
+  // run's tag with RROW = 0 (rows in turn: the event of the group's first row).
+  logic       grp_vd;  // previous cycle: an event was offered and not taken
+  logic       ev_grp;  // a new group-start event of the run
+  logic       gp_pend_q;  // the run's next group-start event is awaited
+  logic [2:0] gp_age_q;  // cycles since the reference cycle (saturating)
+  logic [2:0] gp_lim_q;  // bound on gp_age_q
+  logic       gp_ahead_q;  // the next group's event came before the previous group's last MB
+  logic       gp_trig_b;  // a continuing best-effort run's group ends
+  assign ev_grp = grp_valid && !grp_vd &&
+      (grp_data[FV_GRP_TAG_LSB +: FV_GRP_TAG_W] == run_tag_q) &&
+      (grp_data[FV_GRP_RROW_LSB +: FV_GRP_RROW_W] == '0);
+  assign gp_trig_b = hdr_glast && !seq_hdata[RUN_LAST_B] && run_be_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grp_vd     <= 1'b0;
+      gp_pend_q  <= 1'b0;
+      gp_age_q   <= '0;
+      gp_lim_q   <= '0;
+      gp_ahead_q <= 1'b0;
+    end else begin
+      grp_vd <= grp_valid && !grp_ready;
+      if (st_run_valid) begin
+        gp_pend_q  <= st_be;
+        gp_age_q   <= 3'd1;
+        gp_lim_q   <= 3'd5;
+        gp_ahead_q <= 1'b0;
+      end else if (gp_trig_b && !gp_pend_q) begin
+        gp_pend_q  <= !gp_ahead_q && !ev_grp;
+        gp_age_q   <= 3'd1;
+        gp_lim_q   <= 3'd4;
+        gp_ahead_q <= 1'b0;
+      end else if (gp_pend_q) begin
+        gp_pend_q <= !ev_grp;
+        if (gp_age_q != 3'd7) gp_age_q <= gp_age_q + 3'd1;
+      end else if (ev_grp && run_be_q) begin
+        gp_ahead_q <= 1'b1;
+      end
+    end
+  end
+  a_be_grp_gap :
+  assert property (gp_pend_q && !ev_grp |-> gp_age_q < gp_lim_q)
+  else
+    fv_chk_log::report("sch_be_grp_gap", $sformatf(
+                       "no group-start event %0d cycles after the %s (bound %0d)",
+                       gp_age_q,
+                       (gp_lim_q == 3'd5) ? "run start" : "previous group's last MB",
+                       gp_lim_q
+                       ));
 
 endmodule
