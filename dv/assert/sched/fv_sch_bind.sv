@@ -3,7 +3,7 @@
 // retirement, the sequencer's header push and group-event register, the staging counters, the
 // run start, the start engine's pre-check flag, the completion records and the slots; for the
 // best-effort readiness checks the sequencer's state and header register valid, d16_ok, the
-// preempted frames and their next group rows).
+// preempted frames and their next group rows, the candidates and seq_grp_rdy).
 // File lists that read this file also read dv/assert/top/fv_chk_log_pkg.sv and
 // dv/assert/sched/fv_sch_chk.sv.
 bind fv_sch_cmd fv_sch_chk #(
@@ -93,6 +93,9 @@ bind fv_sch_cmd fv_sch_chk #(
   .d16_ok      (d16_ok),
   .seq_pre     (seq_pre),
   .seq_res_gy  (seq_res_gy),
+  .ch_class    (sch_reg_class),
+  .arb_cand    (arb_cand),
+  .seq_grp_rdy (u_seq.seq_grp_rdy),
   .stat_busy   (sch_stat_busy),
   .stat_tail   (sch_stat_tail),
   .reg_ch_en   (sch_reg_ch_en)

@@ -14,7 +14,8 @@
 // the cycle CH_DESC_TAIL advances, and CH_CTRL.EN rises only while BUSY is 0; a best-effort run
 // starts, and waits in the sequencer's group wait, only while its group can start at once (free
 // slots for the group's rows, d16 final), and its group-start events come at most 5 cycles after
-// its start and 4 after the previous group's last MB enters the header register.
+// its start and 4 after the previous group's last MB enters the header register; a best-effort
+// candidate has seq_grp_rdy, which without a preempted frame means no slot in use.
 // Bound by dv/assert/sched/fv_sch_bind.sv; violations go through fv_chk_log_pkg.
 module fv_sch_chk #(
   parameter int NUM_CH           = 8,       // channels (descriptor rings)
@@ -105,7 +106,10 @@ module fv_sch_chk #(
   seq_hv,
   d16_ok,
   seq_pre,
-  seq_res_gy
+  seq_res_gy,
+  ch_class,
+  arb_cand,
+  seq_grp_rdy
 );
 
   // Configuration constants under their CFG_* names for the include files
@@ -212,6 +216,9 @@ module fv_sch_chk #(
   input logic [NUM_CH-1:0] d16_ok;  // belt offset d16 of the channel is final
   input logic [NUM_CH-1:0] seq_pre;  // CH_STATUS.PREEMPTED
   input logic [NUM_CH*FV_MBY_W-1:0] seq_res_gy;  // next group row of the preempted frame
+  input logic [NUM_CH-1:0] ch_class;  // CH_CLASS.CLASS (FV_CLS_*)
+  input logic [NUM_CH-1:0] arb_cand;  // candidates of the channel choice
+  input logic [NUM_CH-1:0] seq_grp_rdy;  // the channel's next group could start at once
 
   import fv_chk_log_pkg::*;
 
@@ -668,5 +675,31 @@ module fv_sch_chk #(
                        (gp_lim_q == 3'd5) ? "run start" : "previous group's last MB",
                        gp_lim_q
                        ));
+
+  // ---- Group readiness and best-effort candidates (doc/sched.rst, channel choice) ---------
+  // A best-effort channel is a candidate only while seq_grp_rdy is 1. seq_grp_rdy of a channel
+  // without a preempted frame (in this and the previous cycle) is 1 only while none of its
+  // slots is in use; as it is registered, the slots of this or of the previous cycle.
+  // Registered copies instead of $past: Verilator evaluates $past wrongly in generate loops.
+  logic [  NUM_CH-1:0] pre_d;
+  logic [NUM_CH*5-1:0] used_d;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_d  <= '0;
+      used_d <= '0;
+    end else begin
+      pre_d  <= seq_pre;
+      used_d <= stg_used;
+    end
+  end
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_grdy
+    a_be_cand_rdy :
+    assert property (arb_cand[c] && ch_class[c] == FV_CLS_BE |-> seq_grp_rdy[c])
+    else fv_chk_log::report("sch_be_cand_rdy", "best-effort candidate whose group is not ready");
+    a_be_rdy_new :
+    assert property (seq_grp_rdy[c] && !seq_pre[c] && !pre_d[c] |->
+                     stg_used[c*5 +: 5] == '0 || used_d[c*5 +: 5] == '0)
+    else fv_chk_log::report("sch_be_rdy_new", "group ready while staging slots are in use");
+  end
 
 endmodule
