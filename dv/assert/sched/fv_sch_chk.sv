@@ -620,6 +620,19 @@ module fv_sch_chk #(
                        )
                        ));
 
+  // The cases these assertions judge (coverage data: --coverage-user)
+  c_be_start :
+  cover property (st_run_valid && st_be);
+  c_be_resume :
+  cover property (st_run_valid && st_be && st_run_ent[FV_FTB_RUNR_LSB]);
+  c_be_resume_d16 :
+  cover property (st_run_valid && st_be && st_run_ent[FV_FTB_RUNR_LSB] &&
+                  st_run_ent[FV_FTB_FT_LSB +: FV_FTB_FT_W] != FV_FTYPE_I);
+  c_be_gwait :
+  cover property (seq_state == SQ_GWAIT && run_be_q);
+  c_be_gwait_d16 :
+  cover property (seq_state == SQ_GWAIT && run_be_q && run_ft_q != FV_FTYPE_I && gw_gy != '0);
+
   // ---- Group-start event timing of a best-effort run (doc/sched.rst, MB sequencer) ---------
   // Black-box bound from the sequencer's state sequence: after a best-effort run's start
   // (cycle S), one cycle of group wait, then GCALC, GBT and GSEND: the first group-start event
@@ -666,6 +679,8 @@ module fv_sch_chk #(
       end
     end
   end
+  c_be_next :
+  cover property (gp_trig_b);
   a_be_grp_gap :
   assert property (gp_pend_q && !ev_grp |-> gp_age_q < gp_lim_q)
   else
@@ -692,6 +707,10 @@ module fv_sch_chk #(
       used_d <= stg_used;
     end
   end
+  c_be_cand :
+  cover property ((arb_cand & ~ch_class) != '0);
+  c_be_res_held :
+  cover property ((~ch_class & seq_pre & ~seq_grp_rdy) != '0);
   for (genvar c = 0; c < NUM_CH; c++) begin : g_grdy
     a_be_cand_rdy :
     assert property (arb_cand[c] && ch_class[c] == FV_CLS_BE |-> seq_grp_rdy[c])
