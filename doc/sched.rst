@@ -427,8 +427,9 @@ channel (CH_STG_SLOT_CNT minus one below the next group's rows: COUNT = 4 and a 
 there the run ends at the group when the slots are not free at the decision, and the frame is
 preempted and resumes when they are (channel choice above). Once a best-effort run has continued
 past a group, its next group starts at once: the group-start event follows the last MB after
-4 cycles (GCALC, GBT, GSEND) and the group's first MB after the row QP answer. A real-time run
-waits for its slots and belt offset in the group wait as before (it is never preempted).
+4 cycles (the group wait, GCALC, GBT and GSEND) and the group's first MB after the row QP
+answer. A real-time run waits for its slots and belt offset in the group wait as before (it is
+never preempted).
 
 When the run ends before the frame does, the frame is *preempted* (CH_STATUS.PREEMPTED), its
 next group row and position are kept per channel, with its frame type and H_mb - 1 for the
@@ -639,10 +640,12 @@ Latencies (core cycles)
   a checked best-effort start waiting for it: 2 (``seq_disp_ok`` register, then the commit);
 * choice to table write: 1 + beats read (6 at 128 bits, 12 at 64 bits) + 4; the entry's valid
   bit rises two cycles after the write, in the cycle of the run start;
-* run start to the first group-start event: about 5 (slot wait, belt top steps); to the first
-  row QP request one more; a continuing best-effort run's group last MB (its issue into the
-  header register) to the next group-start event: 4 (GCALC, GBT, GSEND); QP answer to the first MB command on the streams: about 3 (header
-  register, FIFO); then one MB per cycle at most, each row start waiting for its QP answer;
+* run start to the first group-start event: 5 for a best-effort run (the group wait and the
+  belt top steps; a real-time run may wait for its slots); to the first row QP request one
+  more; a continuing best-effort run's last MB of a group (its issue into the header register)
+  to the next group-start event: 4 (the group wait, GCALC, GBT and GSEND); QP answer to the
+  first MB command on the streams: about 3 (header register, FIFO); then one MB per cycle at
+  most, each row start waiting for its QP answer;
 * failing descriptor: choice to completion record 1 + beats + 4, record to AW request 2, write
   response to TAIL 1, to the interrupt record about 3 more;
 * last done report of a frame's last run to its status write request: about 6.

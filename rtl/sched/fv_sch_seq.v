@@ -12,7 +12,7 @@
 //   group's last MB, flagged FRM_LAST, RUN_LAST, GRP_LAST and SLC_LAST. seq_disp_ok: every MB
 //   issued has been taken by src and src takes one now. seq_grp_rdy (registered): the
 //   channel's next group could start at once (doc/sched.rst, group readiness).
-// Latency: run start to group event 4 cycles; group event to first MB command 3 cycles plus
+// Latency: run start to group event 5 cycles; group event to first MB command 3 cycles plus
 //   the row QP answer; a continuing run's last MB to the next group event 4 cycles; then one
 //   MB per cycle at most (row starts wait for rate control).
 // Handshakes: valid/ready streams with registered valid and data (FIFO outputs for the MB
