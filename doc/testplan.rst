@@ -769,6 +769,21 @@ of cycles, cross-ID reordering and interleaving.
        in every group)
      - top, cmd
      - registered
+   * - The same with best-effort IDR, P and B frames: a continuing best-effort run holds its
+       group's last MB until the belt offset d16 of that group is final, a real-time frame that
+       waits ends the run there, and the preempted P and B frames resume bit-exact
+     - doorbell (the command processor's CH_DESC_HEAD copy changes) to T_START, the group in
+       progress (from its run's commit or the continuing decision at the previous group's last
+       MB to src taking its GRP_LAST MB); seeded doorbells in a group's last MBs, just after its
+       end, in its middle, and aimed at a belt-offset wait seen by the sequencer probe; per run
+       the cycles a group's last MB is held for d16 and the doorbells that land in a hold; a
+       held MB issued while a real-time frame waits carries RUN_LAST; no best-effort group wait
+       for d16; worst against 1,500
+     - ``fv_venc_enc_rt_start_p_multicam`` (four best-effort channels of five 256x128 frames,
+       I P B B P, quantum 1, 2, 1, 2), ``fv_venc_enc_rt_start_p_sensor`` (one best-effort channel
+       of five 96x256 frames)
+     - top
+     - registered
    * - Slice NAL unit in memory with its interrupt within 2,500 cycles of its last MB entering
        coarse search
      - per slice (from the src-to-ime handshake of the slice's last MB to the irq edge of its

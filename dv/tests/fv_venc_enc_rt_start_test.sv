@@ -38,11 +38,11 @@ class fv_venc_enc_rt_start_test #(
   int MAX_WR_OUT = 16
 ) extends fv_venc_enc_test #(DATA_W, ADDR_W, ID_W, MAX_RD_OUT, MAX_WR_OUT);
 
-  localparam int NumBe = 4;
-  localparam int RtCh = 5;
   localparam int Bound = 1500;  // core cycles (the requirements' real-time start target)
   localparam int ReadLatency = 100;  // AXI cycles
 
+  int n_be;  // best-effort channels 0 .. n_be - 1
+  int rt_ch;  // the real-time channel
   bit perf;
   int quantum;  // CH_WRR_WEIGHT.QUANTUM of the best-effort channels
   int be_w;
@@ -74,7 +74,9 @@ class fv_venc_enc_rt_start_test #(
                ) axi_vif,
                virtual fv_apb_if apb_vif, fv_venc_top_cfg cfg, string test_name);
     super.new(vif, axi_vif, apb_vif, cfg, test_name);
-    perf = $test$plusargs("rt_perf");
+    n_be  = 4;
+    rt_ch = 5;
+    perf  = $test$plusargs("rt_perf");
     if (!$value$plusargs("rt_be_frames=%d", be_frames)) be_frames = perf ? 3 : 2;
     if (!$value$plusargs("rt_quantum=%d", quantum)) quantum = 1;
     be_w          = perf ? 512 : 256;
@@ -88,9 +90,10 @@ class fv_venc_enc_rt_start_test #(
   endfunction
 
   // MB command taken by src (harness probe).
-  function void mb_dispatch(int ch, bit f_frm_first, bit f_grp_first, bit f_grp_last, longint cyc);
+  virtual function void mb_dispatch(int ch, bit f_frm_first, bit f_grp_first, bit f_grp_last,
+                                    longint cyc);
     if (f_frm_first) first_disp[ch].push_back(cyc);
-    if (ch == RtCh) return;
+    if (ch == rt_ch) return;
     if (f_grp_first) begin
       cur_grp++;
       cur_n = 0;
@@ -117,9 +120,9 @@ class fv_venc_enc_rt_start_test #(
   endfunction
 
   virtual function int plan();
-    string srcs  [NumBe] = '{"testsrc2", "smptebars", "mandelbrot", "rgbtestsrc"};
+    string srcs  [4] = '{"testsrc2", "smptebars", "mandelbrot", "rgbtestsrc"};
     int    n_grp;
-    if (env.cfg.num_ch < RtCh + 1) begin
+    if (env.cfg.num_ch < rt_ch + 1) begin
       env.fail("the real-time start test is planned for the multi-camera configuration");
       return -1;
     end
@@ -135,7 +138,7 @@ class fv_venc_enc_rt_start_test #(
     env.mem_cfg.set_ideal();
     env.mem_cfg.rd_lat_min = ReadLatency;
     env.mem_cfg.rd_lat_max = ReadLatency;
-    n_grp                  = NumBe * be_frames * (be_h / 64);
+    n_grp                  = n_be * be_frames * (be_h / 64);
     if (quantum > 1) begin
       // Two groups per frame: the first group of a frame ends its run only when a real-time
       // frame waits, so doorbells in its last MBs test a run that would continue. A doorbell
@@ -171,7 +174,7 @@ class fv_venc_enc_rt_start_test #(
         add_point(g, k, d);
       end
     end
-    for (int c = 0; c < NumBe; c++) begin
+    for (int c = 0; c < n_be; c++) begin
       chan_t b = add_chan(c, 1'b0);
       b.desc_n      = 8;
       b.quantum     = quantum;
@@ -186,7 +189,7 @@ class fv_venc_enc_rt_start_test #(
           return -1;
       end
     end
-    rt               = add_chan(RtCh, 1'b1);
+    rt               = add_chan(rt_ch, 1'b1);
     rt.desc_n        = 32;
     rt.hold_doorbell = 1'b1;
     rt.model_setup();
@@ -255,6 +258,26 @@ class fv_venc_enc_rt_start_test #(
     return -1;
   endfunction
 
+  // Reference point of the bound for real-time frame j: the end of the best-effort group in
+  // progress at its doorbell, or the doorbell when none is; where_s describes it.
+  virtual function longint bound_ref(int j, output string where_s);
+    longint d = db_cycle[j];
+    int     g = grp_at(d);
+    if (g < 0) begin
+      where_s = "no best-effort group in progress";
+      return d;
+    end
+    where_s = $sformatf(
+      "group %0d (channel %0d, cycles %0d to %0d, doorbell %0d before its end)",
+      g,
+      grp_ch[g],
+      grp_first[g],
+      grp_last[g],
+      grp_last[g] - d
+    );
+    return grp_last[g];
+  endfunction
+
   virtual function void check_end();
     longint worst = -(64'sd1 << 40);
     longint worst_db = 0;
@@ -300,22 +323,11 @@ class fv_venc_enc_rt_start_test #(
     if (db_cycle.size() != rt.descs.size())
       env.fail($sformatf("%0d real-time doorbells for %0d frames", db_cycle.size(), rt.descs.size()
                ));
-    for (int j = 0; j < db_cycle.size() && j < first_disp[RtCh].size(); j++) begin
+    for (int j = 0; j < db_cycle.size() && j < first_disp[rt_ch].size(); j++) begin
       longint d = db_cycle[j];
-      longint s = first_disp[RtCh][j];
-      int     g = grp_at(d);
-      longint r = (g >= 0) ? grp_last[g] : d;
+      longint s = first_disp[rt_ch][j];
       string  where_s;
-      if (g >= 0)
-        where_s = $sformatf(
-          "group %0d (channel %0d, cycles %0d to %0d, doorbell %0d before its end)",
-          g,
-          grp_ch[g],
-          grp_first[g],
-          grp_last[g],
-          grp_last[g] - d
-        );
-      else where_s = "no best-effort group in progress";
+      longint r = bound_ref(j, where_s);
       $display("%s: real-time frame %0d (point %0d): doorbell at %0d, %s; T_START at %0d: %s",
                name, j, db_point[j], d, where_s, s,
                $sformatf("%0d after the doorbell, %0d after the reference point (bound %0d)",

@@ -103,5 +103,6 @@ dv/tests/fv_venc_enc_regul_test.sv
 dv/tests/fv_venc_enc_regwin_test.sv
 dv/tests/fv_venc_enc_soft_rst_test.sv
 dv/tests/fv_venc_enc_rt_start_test.sv
+dv/tests/fv_venc_enc_rt_start_p_test.sv
 dv/tests/fv_venc_enc_grp_first_test.sv
 dv/tests/tb_fv_venc_top.sv

@@ -12,7 +12,7 @@
 // environment package) it also runs the encoding tests: +fv_test=<ipp|src_nv12|src_i420|crop|
 // slice_row|slice_group|slice_frame|pan|axi_random|ring_wrap_ep|ring_full|dbf_idc|qp|ipb|
 // ipb_mix|dbf_pic|i16|perf|lat100|bus_error|abort|abort_recw|big_slice|stab_abort|
-// stab_bus_error|ref_i|rc|regul|regwin|axi_limits|soft_rst|rt_start|grp_first>.
+// stab_bus_error|ref_i|rc|regul|regwin|axi_limits|soft_rst|rt_start|rt_start_p|grp_first>.
 // For perf, three probes report to the test (fv_venc_enc_perf_test): each MB's coarse-search
 // entry (the src_ime_mb handshake inside fv_venc_pipe), nal's slice-done records (nal_sch_sdn,
 // ABT = 0) and the APB-domain event records that set CH_INT_STATUS.SLICE_DONE (at the next PCLK
@@ -21,8 +21,12 @@
 // responses of dbf's RECW client port (counted by fv_venc_enc_abort_recw_test), a sixth every
 // change of sch_abort (doc/interfaces.rst, abort, status and frame done) with the core cycle
 // (fv_venc_enc_stab_race_test times the abort's effect with it); a seventh hands every MB
-// command taken by src (sch_src_mbc) to the real-time start test. They observe the design
-// and drive nothing.
+// command taken by src (sch_src_mbc) to the real-time start test; an eighth hands the real-time
+// start test with P and B frames the command processor's best-effort table writes, the
+// sequencer's run starts, the issue of each group's last MB (RUN_LAST), st_wait_rt, the
+// CH_DESC_HEAD copies and, every cycle, whether a group's last MB is held with d16_ok of its
+// channel 0 and whether a best-effort P or B run is in the group wait of a later group with d16_ok
+// 0 (fv_sch_seq states Q_EMIT and Q_GWAIT). They observe the design and drive nothing.
 `timescale 1ns / 1ps
 
 `ifdef FV_CFG_SENSOR
@@ -271,6 +275,63 @@ module tb_fv_venc_top;
                                 probe_mbc_data[FV_MBH_FLG_LSB+FV_MBF_GRP_LAST], vif.core_cycle);
   end
 
+  // Command processor and sequencer probes of the real-time start test with P and B frames
+  fv_venc_enc_rt_start_p_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) rt_p_test;
+  localparam logic [3:0] ProbeSeqGwait = 4'd1;  // fv_sch_seq state Q_GWAIT
+  localparam logic [3:0] ProbeSeqEmit = 4'd5;  // fv_sch_seq state Q_EMIT
+  wire                      probe_seq_hold;
+  wire                      probe_seq_gwait;
+  wire                      probe_seq_glast;
+  wire                      probe_seq_run_last;
+  wire                      probe_seq_wait_rt;
+  wire                      probe_seq_run;
+  wire  [     FV_FTB_W-1:0] probe_seq_run_ent;
+  wire                      probe_commit;
+  wire  [     FV_FTB_W-1:0] probe_commit_ent;
+  wire  [CFG_NUM_CH*16-1:0] probe_head;
+  logic [CFG_NUM_CH*16-1:0] probe_head_seen;
+
+  assign probe_seq_hold = (u_dut.u_venc.u_sch_cmd.u_seq.sq_q == ProbeSeqEmit) &&
+      u_dut.u_venc.u_sch_cmd.u_seq.w_in && u_dut.u_venc.u_sch_cmd.u_seq.f_glast &&
+      !u_dut.u_venc.u_sch_cmd.u_seq.w_emit &&
+      (u_dut.u_venc.u_sch_cmd.u_seq.cls_q == FV_CLS_BE) &&
+      (u_dut.u_venc.u_sch_cmd.u_seq.ft_q != FV_FTYPE_I) &&
+      !u_dut.u_venc.u_sch_cmd.u_seq.lastg_q &&
+      !u_dut.u_venc.u_sch_cmd.u_seq.d16_ok[u_dut.u_venc.u_sch_cmd.u_seq.ch_q];
+  assign probe_seq_gwait = (u_dut.u_venc.u_sch_cmd.u_seq.sq_q == ProbeSeqGwait) &&
+      (u_dut.u_venc.u_sch_cmd.u_seq.cls_q == FV_CLS_BE) &&
+      (u_dut.u_venc.u_sch_cmd.u_seq.ft_q != FV_FTYPE_I) &&
+      (u_dut.u_venc.u_sch_cmd.u_seq.gy0_q != 0) &&
+      !u_dut.u_venc.u_sch_cmd.u_seq.d16_ok[u_dut.u_venc.u_sch_cmd.u_seq.ch_q];
+  assign probe_seq_glast = u_dut.u_venc.u_sch_cmd.u_seq.w_emit &&
+      u_dut.u_venc.u_sch_cmd.u_seq.f_glast;
+  assign probe_seq_run_last = u_dut.u_venc.u_sch_cmd.u_seq.w_flg[FV_MBF_RUN_LAST];
+  assign probe_seq_wait_rt = u_dut.u_venc.u_sch_cmd.u_seq.st_wait_rt;
+  assign probe_seq_run = u_dut.u_venc.u_sch_cmd.u_seq.st_run_valid;
+  assign probe_seq_run_ent = u_dut.u_venc.u_sch_cmd.u_seq.st_run_ent;
+  assign probe_commit = u_dut.u_venc.u_sch_cmd.ft_wr_en;
+  assign probe_commit_ent = u_dut.u_venc.u_sch_cmd.ft_wr_data;
+  assign probe_head = u_dut.u_venc.u_sch_cmd.sch_reg_desc_head;
+
+  always @(posedge vif.core_clk) begin
+    if (rt_p_test != null) begin
+      if (probe_commit)
+        rt_p_test.seq_commit(int'(probe_commit_ent[FV_FTB_CH_LSB+:FV_FTB_CH_W]),
+                             probe_commit_ent[FV_FTB_CLS_LSB+:FV_FTB_CLS_W] == FV_CLS_BE,
+                             vif.core_cycle);
+      if (probe_seq_run)
+        rt_p_test.seq_run(int'(u_dut.u_venc.u_sch_cmd.u_seq.st_run_ch),
+                          int'(probe_seq_run_ent[FV_FTB_FT_LSB+:FV_FTB_FT_W]),
+                          probe_seq_run_ent[FV_FTB_CLS_LSB+:FV_FTB_CLS_W] == FV_CLS_BE,
+                          u_dut.u_venc.u_sch_cmd.u_seq.st_run_resume);
+      if (probe_head != probe_head_seen)
+        rt_p_test.head_change(256'(probe_head ^ probe_head_seen), 256'(probe_head), vif.core_cycle);
+      rt_p_test.seq_cycle(probe_seq_hold, probe_seq_gwait, probe_seq_wait_rt, probe_seq_glast,
+                          probe_seq_run_last, vif.core_cycle);
+    end
+    probe_head_seen <= probe_head;
+  end
+
   always @(posedge vif.core_clk) begin
     if (enc_cur != null && probe_grp_take)
       enc_cur.grp_event(
@@ -442,6 +503,11 @@ module tb_fv_venc_top;
       "rt_start": begin
         rt_start_test = new(vif, axi, apb, cfg, name);
         enc_test      = rt_start_test;
+      end
+      "rt_start_p": begin
+        rt_p_test     = new(vif, axi, apb, cfg, name);
+        rt_start_test = rt_p_test;
+        enc_test      = rt_p_test;
       end
       "grp_first": begin
         grp_first_test = new(vif, axi, apb, cfg, name);
