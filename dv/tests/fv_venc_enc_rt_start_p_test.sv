@@ -11,11 +11,12 @@
 // cycles after its AR handshake, READY always high, no response gaps.
 // Doorbells (CH_DESC_HEAD, one frame each, after the previous real-time frame has completed) at
 // seeded points of the best-effort groups in coding order (one in every group at sensor-node,
-// every second group at multi-camera): after MB k of a group with k in the
-// group's last MBs; after its last MB plus a delay (just after the group's end; no point in the
-// next group); in its middle; and aimed (after the first fifth of the groups): at the first cycle
-// the sequencer probe shows a best-effort P or B run waiting for its belt offset d16 (its group's
-// last MB held, or the group wait) before the next group's first MB (else given up).
+// every second group at multi-camera): after MB k of a group with k in the group's last MBs;
+// after its last MB plus a delay (just after the group's end; no point in the next group, and
+// none in the middle of the group after); in its middle; and aimed (after the first fifth of the
+// groups): at the first cycle the sequencer probe shows a best-effort P or B run waiting for its
+// belt offset d16 (its group's last MB held, or the group wait) before the next group's first MB
+// (else given up).
 // Probes (tb_fv_venc_top): every MB command taken by src (the base class); in the command
 // processor the table write of each start (a best-effort one is the commit), the sequencer's run
 // starts, the issue of each group's last MB with its RUN_LAST flag (a continuing run's decision
@@ -31,8 +32,8 @@
 //    write, groups from their first MB's dispatch) is printed beside it;
 //  - the frame starts before any further best-effort group: no group's first MB is dispatched
 //    between that reference point and T_START;
-//  - a group's last MB held while a real-time frame waits (st_wait_rt) ends the run: it carries
-//    RUN_LAST (run end);
+//  - a best-effort group's last MB issued while a real-time frame waits (st_wait_rt), and one
+//    held while a real-time frame waited, ends the run: it carries RUN_LAST (run end);
 //  - no best-effort run waits in the group wait for its belt offset (group readiness);
 //  - every stream, status area and reconstruction against the model and ffmpeg, and the belt
 //    tops of every group-start event against the model's (the base).
@@ -82,6 +83,7 @@ class fv_venc_enc_rt_start_p_test #(
   bit gwait_on;
   bit hold_chk;  // a hold during which a real-time frame waited ended; its MB not yet issued
   int n_hold_rt;  // held MBs issued after a real-time frame waited during the hold
+  int n_glast_rt;  // best-effort group-last MBs issued while a real-time frame waits
   longint base_worst;
   longint spec_ref[int];  // per real-time frame: the reference point of the bound
 
@@ -107,6 +109,7 @@ class fv_venc_enc_rt_start_p_test #(
     gwait_on     = 1'b0;
     hold_chk     = 1'b0;
     n_hold_rt    = 0;
+    n_glast_rt   = 0;
     base_worst   = -(64'sd1 << 40);
     check_belt   = 1'b1;
   endfunction
@@ -186,6 +189,17 @@ class fv_venc_enc_rt_start_p_test #(
                    "a group's last MB held while a real-time frame waited went on without RUN_LAST"
                    ));
       end
+      // The run-end decision is taken at the issue: a waiting real-time frame ends the run
+      if (run_be[r] && wait_rt) begin
+        n_glast_rt++;
+        if (!run_last)
+          env.fail($sformatf(
+                   "cycle %0d: channel %0d: %s",
+                   cyc,
+                   run_ch[r],
+                   "a group's last MB issued while a real-time frame waited lacks RUN_LAST"
+                   ));
+      end
       if (!run_last && run_be[r]) be_pend[run_ch[r]] = cyc;
     end
   endfunction
@@ -236,11 +250,16 @@ class fv_venc_enc_rt_start_p_test #(
       int kind = kinds[n_pt%8];
       // The first fifth of the groups are mostly IDR frames' groups, which have no d16 wait
       if (kind == KindAim && g < n_grp / Frames) kind = KindMid;
-      // A frame rung after a group's end may wait for the next group: no point there
-      if (last_kind == KindEnd && stride == 1) begin
-        last_kind = -1;
-        continue;
+      // A frame rung after a group's end may wait for the next group: no point there, and the
+      // point after it late in its group (the frame is still in flight early in it)
+      if (last_kind == KindEnd) begin
+        if (stride == 1) begin
+          last_kind = -2;
+          continue;
+        end
+        if (kind == KindMid) kind = KindLast;
       end
+      if (last_kind == -2 && kind == KindMid) kind = KindLast;
       add_kind_point(g, kind);
       last_kind = kind;
       n_pt++;
@@ -456,8 +475,9 @@ class fv_venc_enc_rt_start_p_test #(
       $sformatf(
         "%0d doorbells reached the command processor in a hold, %0d in a d16 group wait; %s",
         n_db_hold, n_db_gwait,
-        $sformatf("%0d held MBs issued after a real-time frame waited; %0d of %0d aimed points %s",
-                  n_hold_rt, n_aim - n_aim_missed, n_aim, "rung")));
+        $sformatf("%0d held MBs issued after a real-time frame waited in the hold, %0d %s; %s",
+                  n_hold_rt, n_glast_rt, "group-last MBs issued while one waited",
+                  $sformatf("%0d of %0d aimed points rung", n_aim - n_aim_missed, n_aim))));
     if (n_db_hold == 0)
       $display(
         "%s: no doorbell reached the command processor while a group's last MB was %s",
