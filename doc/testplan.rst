@@ -777,8 +777,9 @@ of cycles, cross-ID reordering and interleaving.
        MB to src taking its GRP_LAST MB); seeded doorbells in a group's last MBs, just after its
        end, in its middle, and aimed at a belt-offset wait seen by the sequencer probe; per run
        the cycles a group's last MB is held for d16 and the doorbells that land in a hold; a
-       held MB issued while a real-time frame waits carries RUN_LAST; no best-effort group wait
-       for d16; worst against 1,500
+       best-effort group's last MB issued while a real-time frame waits carries RUN_LAST; no
+       further best-effort group before the real-time frame; no best-effort group wait for d16;
+       belt tops against the model; worst against 1,500
      - ``fv_venc_enc_rt_start_p_multicam`` (four best-effort channels of five 256x128 frames,
        I P B B P, quantum 1, 2, 1, 2), ``fv_venc_enc_rt_start_p_sensor`` (one best-effort channel
        of five 96x256 frames)
