@@ -14,10 +14,10 @@ rate control (rc) in rtl/top/fv_venc.v, and the MB pipeline (refc, ime, rfn, fme
 tq, dbf, vlc, nal) in rtl/top/fv_venc_pipe.v. The top-level encoding tests (``fv_venc_enc_*``,
 doc/testplan.rst) code IDR, P and non-reference B frames of one or two channels end to end,
 bit-exact with the reference model and with ffmpeg's decode. Several channels under load run in
-``fv_venc_enc_regul_multicam`` and the real-time start tests, and best-effort IDR frames are
-preempted by real-time frames and resumed in ``fv_venc_enc_rt_start_q2_multicam`` (bit-exact);
-the preemption of P and B frames is not yet exercised at the top level (doc/testplan.rst, status
-planned).
+``fv_venc_enc_regul_multicam`` and the real-time start tests, and best-effort IDR, P and B
+frames are preempted by real-time frames and resumed bit-exact in
+``fv_venc_enc_rt_start_q2_multicam`` (IDR), ``fv_venc_enc_rt_start_p_*`` (IDR, P and B) and
+``fv_venc_enc_rt_held_ring_*`` (a best-effort channel whose bitstream ring stays full).
 
 Figures of the encoding tests (small frames of at most 128 MBs, so the pipeline never reaches
 its steady state; these are not the requirements' 1280x720 figures, which ``make perf``
@@ -41,15 +41,16 @@ are not per-frame figures there.
   next frame. The memory port passes a report on within a few cycles (sch takes it at once)
   while a frame completes only after its last write response, so the case is not reachable in
   the tests, but the tag is not compared.
-- sched: preemption of P and B frames is tested by the command processor's unit testbench only
-  (IDR frames are preempted and resumed at the top level by
-  ``fv_venc_enc_rt_start_q2_multicam``); retirement and
-  frame completion run in ``fv_venc_top_*`` and the encoding tests. The belt tops of every
-  group-start event are compared with the model's at the top level (``fv_venc_enc_ipb_*``), but
-  only with belt offsets (d16) of 0: a nonzero offset needs a previous group of more than 32 MBs
-  (multi-camera; 8 at sensor-node) and a frame tall enough that the belt top is not clamped
-  (about 144x144 at multi-camera), beyond the encoding tests' frame sizes; nonzero offsets are
-  tested by the command processor's unit testbench only.
+- sched: belt offsets (d16) other than 0 reach the top level only in
+  ``fv_venc_enc_rt_start_p_*`` (14 groups at multi-camera, 2 at sensor-node, belt tops compared
+  with the model's): a nonzero offset needs a previous group of more than 32 MBs (multi-camera; 8
+  at sensor-node) and a frame tall enough that the belt top is not clamped, beyond the other
+  encoding tests' frame sizes; the command processor's unit testbench covers -6 to +6.
+- sched: at multi-camera no continuing best-effort run has held a group's last MB for the belt
+  offset in any top-level run (``fv_venc_enc_rt_start_p_multicam`` counts 0 holds over 27 P and
+  B runs): d16 leaves out the group's last 32 MBs, more than the pipeline holds, so that hold is
+  exercised at the top level at sensor-node only (12 holds, 7 doorbells in one) and at
+  multi-camera by the command processor's unit testbench (phase held).
 - sched: frames of one channel do not overlap in the pipeline: the next frame of a channel
   starts after the previous frame's status write response (the reference ordering), which
   loses the pipeline drain at each frame boundary of a single channel.
@@ -190,9 +191,9 @@ are not per-frame figures there.
   run end), so an abort drains after at most one group of MBs (not measured in cycles).
 - nbr: its unit testbench still builds aborted runs that end one MB after the abort in mid-row
   (dv/unit/nbr/fv_nbr_ut_frame.svh), where sch now ends them at the group's last MB.
-- Every test of doc/testplan.rst with status planned is not written yet: at the top level
-  preemption, several channels under load, the group-switch and ring-full preemption races,
-  and the aborts of a preempted and of an idle channel.
+- Every test of doc/testplan.rst with status planned is not written yet: at the top level the
+  scheduling test of EDF and WRR (``fv_venc_sched_multicam``), the frame-error, interrupt and
+  group-switch race tests, and make pnr.
 - coverage: the top-level encoding tests miss the switch points (``bin:cg_switch.cp_point.*``;
   nothing samples cg_switch: the top-level environment has no monitor of the scheduler's channel
   switches), accepted in dv/coverage/known_misses.

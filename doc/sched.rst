@@ -573,14 +573,18 @@ in progress, is dispatched after its descriptor fetch (one read on client desc: 
 read latency and the crossings), the start engine's latency, the group-start event and the row QP
 answer. A best-effort run is committed, or continued past a group, only when that group can start
 at once, so the interval between a commit or a continuing decision and the group's first MB is
-fixed (about 12 cycles plus the row QP answer after a commit, 4 cycles plus the answer after a
-decision), and a real-time frame rung in it waits for that one group. That is well within the
-current one-row slice plus 1,500 cycles of the doorbell. The top-level tests
+fixed (the group-start event 7 cycles after a commit, 4 after a continuing decision, then the row
+QP request and its answer and 3 cycles, Latencies below), and a real-time frame rung in it waits
+for that one group. At multi-camera that is well within the current one-row slice plus 1,500
+cycles of the doorbell; at sensor-node (64-bit port, four reads outstanding) the real-time
+frame's first MB may also wait for a src slot after the group's end, about one MB fetch at
+100-cycle reads, which brings it close to the 1,500 (below). The top-level tests
 ``fv_venc_enc_rt_start_multicam`` (quantum 1, one-group frames),
-``fv_venc_enc_rt_start_q2_multicam`` (quantum 2, two-group frames) and
-``fv_venc_enc_rt_held_ring_*`` (a best-effort channel whose bitstream ring stays full, so that
-its next group's staging slots do not come free) check the bound with 100-cycle reads; ``make
-perf`` measures it (``fv_venc_enc_rt_start_perf_multicam``).
+``fv_venc_enc_rt_start_q2_multicam`` (quantum 2, two-group frames), ``fv_venc_enc_rt_start_p_*``
+(best-effort IDR, P and B frames, quanta 1 and 2) and ``fv_venc_enc_rt_held_ring_*`` (a
+best-effort channel whose bitstream ring stays full, so that its next group's staging slots do
+not come free) check the bound with 100-cycle reads; ``make perf`` measures it
+(``fv_venc_enc_rt_start_perf_multicam``).
 
 Context state
 -------------
@@ -654,10 +658,14 @@ These figures come from the RTL structure. Measured at the top level
 (``fv_venc_enc_rt_start_multicam``, 100-cycle reads, TIMER_PRESCALE 0): a real-time frame rung
 with no best-effort group in progress is dispatched 171 cycles after its CH_DESC_HEAD write
 completes on APB, and one rung during a group 155 to 170 cycles after src has taken the group's
-last MB (154 to 260 in ``fv_venc_enc_rt_start_q2_multicam``; 196 to 321 with the 512x64 frames
-of ``fv_venc_enc_rt_start_perf_multicam``). In ``fv_venc_enc_rt_start_q2_multicam`` the first
-MB of a continuing best-effort run's next group (IDR frames) is taken by src 14 cycles after
-the previous group's last MB.
+last MB (154 to 264 in ``fv_venc_enc_rt_start_q2_multicam``; 196 to 321 with the 512x64
+frames of ``fv_venc_enc_rt_start_perf_multicam``; at most 298 with best-effort P and B frames in
+``fv_venc_enc_rt_start_p_multicam`` and 1,478 at sensor-node in
+``fv_venc_enc_rt_start_p_sensor``). With the best-effort channel's ring full, a real-time frame
+is dispatched 170 cycles (multi-camera) and 186 cycles (sensor-node) after its CH_DESC_HEAD
+write (``fv_venc_enc_rt_held_ring_*``). In ``fv_venc_enc_rt_start_q2_multicam`` the first MB of
+a continuing best-effort run's next group (IDR frames) is taken by src 14 cycles after the
+previous group's last MB.
 
 Verification
 ------------
@@ -670,10 +678,16 @@ slot count, the descriptor client's burst shapes and the interrupt records; a ru
 idle sequencer, a best-effort run commits only with ``seq_disp_ok`` (a_be_commit), a pre-check never
 starts one, and a completion record is made only for a channel whose slot is full; CH_STATUS.BUSY
 falls only in a cycle where CH_DESC_TAIL changes (a_busy_tail), and CH_CTRL.EN rises only while BUSY
-is 0 (a_en_rise_idle, the register file's rule 8). Run so far: Verilator -Wall and slang lint of
-both configurations, the Yosys elaboration check, the reset tests of both configurations
-(``dv/tests.list``), and the top-level descriptor-ring test of ``dv/tests`` (every descriptor check,
-NEED_IDR, fetch errors, error capture, a started frame), run by hand with this checker bound. The MB
-sequencer's streams, preemption, retirement, d16 and the completion of a frame that ran are not
-exercised by any test of ``dv/tests.list``, because no unit takes an MB command at the top level
-yet.
+is 0 (a_en_rise_idle, the register file's rule 8). For the group readiness of best-effort runs
+(run end, group readiness, above) it computes the free slots, the group's rows and the belt-offset
+condition itself and asserts that a best-effort run in the group wait has them (a_be_gwait), that
+a best-effort run starts only with them (a_be_start_rdy), that a best-effort candidate has
+``seq_grp_rdy`` (a_be_cand_rdy) and, without a preempted frame, no slot in use (a_be_rdy_new, one
+cycle of lag allowed for the register), and that a best-effort run's group-start event comes at
+most 5 cycles after its run start and 4 after the issue of the previous group's last MB
+(a_be_grp_gap). The checker is bound in every run of the command processor's unit testbench
+(``fv_sch_cmd_*``, with phases for the held and ended runs: doc/testplan.rst) and of every
+top-level test of ``dv/tests.list``; the top-level tests that exercise the sequencer's run ends
+are the real-time start tests (``fv_venc_enc_rt_start_*``), the held-ring tests
+(``fv_venc_enc_rt_held_ring_*``), the abort and soft-reset tests of a held or preempted frame
+(``fv_venc_enc_held_*``) and the encoding tests of several channels.

@@ -32,14 +32,15 @@ Every top-level test builds with ``--x-assign unique --x-initial unique``, runs 
 assertions (bound checkers in ``dv/assert``) are on in every run. Expected values come from the
 reference model or from an independent implementation, never from the design.
 
-The five races the requirements name are covered by: a predictor pointing outside the belt or
+The five races the requirements name and their tests: a predictor pointing outside the belt or
 frame (``fv_venc_enc_pan_*``), a group switch while old-segment reads are in flight
-(``fv_venc_group_switch_multicam``), preemption with a full bitstream ring
-(``fv_venc_preempt_ring_full_multicam``), a reference-read error on one channel while another
-runs (``fv_venc_enc_bus_error_multicam``) and emulation prevention straddling the ring wrap
-(``fv_venc_enc_ring_wrap_ep_multicam``). Each of these tests also checks that the race really
-happened in its run: the panning test that its plan holds centers clamped by the frame and by the
-belt, the ring test that some wrap falls inside a 00 00 03 sequence.
+(``fv_venc_group_switch_multicam``, status planned: not written yet), preemption with a full
+bitstream ring (``fv_venc_enc_rt_held_ring_*``), a reference-read error on one channel while
+another runs (``fv_venc_enc_bus_error_multicam``) and emulation prevention straddling the ring
+wrap (``fv_venc_enc_ring_wrap_ep_multicam``). Each of the written tests also checks that the race
+really happened in its run: the panning test that its plan holds centers clamped by the frame and
+by the belt, the held-ring test that the ring is full (RING_STALL) at the real-time doorbell and
+the best-effort frame preempted, the ring test that some wrap falls inside a 00 00 03 sequence.
 
 The host-side driver test runs from the repository root with::
 
@@ -551,10 +552,14 @@ its output must equal the reconstruction read back from memory.
      - cmd
      - registered
    * - Preemption of a best-effort channel with a full bitstream ring (race)
-     - switch points at group boundaries; context save and restore; ring full during the switch
-     - ``fv_venc_preempt_ring_full_multicam``
-     - sv
-     - planned
+     - the switch at the group boundary the best-effort run has reached while its ring is full
+       (RING_STALL at the doorbell): its run ends there, the frame preempted, the real-time frame
+       coded, the preempted frame resumed after its ring is read (its deblocking state saved and
+       restored, DBF_IDC 0) and bit-exact; the real-time start rows above give the checks
+     - ``fv_venc_enc_rt_held_ring_multicam``, ``fv_venc_enc_rt_held_ring_sensor``,
+       ``fv_venc_enc_rt_held_ring_s8_multicam``, ``fv_venc_enc_rt_held_ring_s8_sensor``
+     - top
+     - registered
    * - Group switch with old-segment reads in flight (race)
      - new-group fills while leases of the old group are held
      - ``fv_venc_group_switch_multicam``

@@ -379,6 +379,13 @@ class fv_venc_enc_chan #(
     int                     eff_h;
     int                     n_ref;
     int                     l0_idx = -1;
+    // The source must lie in the channel's source area (src_base(i) does for i < 24; a frame
+    // placed beyond it would overwrite, and be overwritten by, the reconstructions)
+    if (lay.src_y < region + OfsSrc || lay.src_y + addr_t'(lay.footprint()) > region + OfsRec)
+    begin
+      env.fail($sformatf("%s frame %0d: source outside the channel's source area", tag(), i));
+      return -1;
+    end
     why = lay.check(int'(env.cfg.max_width), int'(env.cfg.max_height));
     if (why != "") begin
       env.fail($sformatf("%s frame %0d: source layout: %s", tag(), i, why));

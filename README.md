@@ -15,9 +15,9 @@ cover CBR and VBR rate control, the per-channel regulators and AxQOS, SLVERR and
 channel's reads and writes while another codes, per-channel abort (also of a slice larger than
 its ring, and between a slice's last ring write and its slice-table record), soft reset, test
 mode, the real-time start latency with four loaded best-effort channels, and the preemption of
-best-effort IDR frames by real-time ones and their resumption, bit-exact
-(`fv_venc_enc_rt_start_q2_multicam`); the preemption of P and B frames is not yet exercised at
-the top level.
+best-effort IDR, P and B frames by real-time ones and their resumption, bit-exact
+(`fv_venc_enc_rt_start_q2_multicam`, `fv_venc_enc_rt_start_p_*`), also while the best-effort
+channel's bitstream ring stays full (`fv_venc_enc_rt_held_ring_*`).
 
 ## Block diagram
 
@@ -120,7 +120,9 @@ each row:
 | Slice-done latency from the last MB's coarse-search entry (target 2,500) | worst I 4,070 and P 1,787: missed | default | `make perf` (`fv_venc_enc_perf_multicam`) |
 | Slice-done latency from the last MB's coarse-search entry (target 2,500) | worst I 5,128 and P 2,046: missed | 100-cycle | `make perf` (`fv_venc_enc_perf_lat100_multicam`) |
 | Real-time start, doorbell to first MB dispatch after the end of the best-effort group in progress (target 1,500), four best-effort channels of 512x64 frames, quantum 1 | worst 321 | 100-cycle | `make perf` (`fv_venc_enc_rt_start_perf_multicam`) |
-| Real-time start as above, best-effort runs of quantum 2 (two groups each, preempted at a group boundary) | worst 260 | 100-cycle | `make test` (`fv_venc_enc_rt_start_q2_multicam`) |
+| Real-time start as above, best-effort runs of quantum 2 (two groups each, preempted at a group boundary) | worst 264 | 100-cycle | `make test` (`fv_venc_enc_rt_start_q2_multicam`) |
+| Real-time start as above, best-effort IDR, P and B frames, quanta 1 and 2 | worst 298 (multi-camera), 1,478 (sensor-node, one best-effort channel) | 100-cycle | `make test` (`fv_venc_enc_rt_start_p_multicam`, `_sensor`) |
+| Real-time start, doorbell to first MB dispatch, while the best-effort channel's bitstream ring stays full (target 1,500) | 170 (multi-camera), 186 (sensor-node) | 100-cycle | `make test` (`fv_venc_enc_rt_held_ring_*`) |
 | Regulators, fullest 10,000-cycle window of four channels against the byte budget (target within 5%) | 100.31%, 101.12%, 101.83%, 101.82% (CH_REG_RATE 176, 224, 288, 352) | ideal | `make perf` (`fv_venc_enc_regul_perf_multicam`) |
 | Regulators, noisy frames, every 10,000-cycle window (target at most 105%) | fullest 104.26%, 103.31%, 97.99%, 87.85% | ideal | `make test` (`fv_venc_enc_regwin_multicam`) |
 | Memory port, R and W beats per AXI cycle without backpressure | 1.0000 and 1.0000 | unit bench | `make test` (`fv_mem_128`) |
