@@ -242,6 +242,36 @@ are not per-frame figures there.
 Weaknesses
 ==========
 
+- sched: a best-effort channel with CH_STG_SLOT_CNT 4 ends its run at every four-row group whose
+  next group has four rows (doc/sched.rst, run end): its WRR turn is one group whatever its
+  quantum, and each such group costs a resumption (descriptor slot read, table write, a new tag,
+  and with DBF_IDC 0 the deblocking save and restore); the cost has not been measured in make
+  perf, whose channels have eight slots.
+- sched: a continuing best-effort run holds its group's last MB until the belt offset of the
+  group is final, so that MB enters the pipeline later than before by the wait (0 at
+  multi-camera in every top-level run, up to a few hundred cycles at sensor-node, where d16
+  leaves out only the last 8 MBs); ``make perf`` measures the throughput with this hold.
+- sched checker: a_be_rdy_new allows ``seq_grp_rdy`` one cycle of lag behind the slots in use
+  (the flag is registered), so a flag wrong for exactly one cycle passes; a_be_cand_rdy and
+  a_be_start_rdy fire in no test of ``dv/tests.list`` and no planted fault of ``dv/mutants``
+  exercises them: they were seen to fire only on hand-broken copies of the RTL (not committed),
+  a_be_start_rdy only with the unit testbench's slot frees slowed. a_be_gwait and the probe of
+  ``fv_venc_enc_rt_start_p_*`` name the sequencer's state codes (Q_GWAIT = 1, Q_EMIT = 5): a
+  re-encoding of that state would leave them judging the wrong cycles.
+- ``fv_venc_enc_rt_start_p_sensor``: worst real-time start 1,478 cycles after its reference
+  point against the 1,500 (the real-time frame's first MB waits for a src slot, about one MB
+  fetch on the 64-bit port at 100-cycle reads); another seed may exceed it. The requirement
+  states the figure with four best-effort channels, that is for multi-camera. The sensor-node B
+  frames of that test are mostly intra (163 of 192 MBs) and few partitions are bi-predicted.
+- ``fv_venc_enc_rt_held_ring_*``: one seed per variant; the noise frames code every MB as
+  I_PCM, so the residual CAVLC path is hardly exercised; the doorbell point is found as a
+  4,000-cycle gap in the best-effort channel's source reads (the largest gap between its earlier
+  reads was 172 cycles); the exact stop point of the best-effort run relies on the ring admitting
+  one row slice at a time.
+- command processor unit test, phase held: its real-time start bound (123 cycles at
+  multi-camera, 137 at sensor-node) is summed from the latencies of doc/sched.rst with 16 cycles
+  of slack, and holds the models' ready signals high during the start; the RING_STALL report of
+  that phase is made by the testbench, not by a model of the packer.
 - CAVLC: the clear of the per-channel row counter SEQ at a ``CH_CTRL.EN`` rise (fv_vlc input
   ``sch_reg_ch_en``) is not exercised by any test: ``fv_vlc`` holds the input high and no
   top-level test re-enables a channel and compares staging headers.
