@@ -104,14 +104,11 @@ are not per-frame figures there.
   the multi-camera ones were not traced. The earlier random-back-pressure
   figures (P up to 243) were not re-measured; the unit tests measure with every neighbour ready
   only.
-- md: synthesized alone before its last four changes (``make synth SYNTH_TOP=fv_md
-  SYNTH_F=rtl/md/md.f SYNTH_SDC=syn/fv_unit.sdc``: worst slack +327.1 ps, 714,392 cells); those
-  changes (overlapped block reads, context from the response, the running J_I4) and the second
-  interpolator per list (two more region-buffer pairs of 9 Kbit each) are not
-  synthesized, nor are the context look-ahead and the chroma store (``fv_md_cla``, the second
-  context register of 857 bits in ``fv_md_fin``, the two-entry chroma store of 2 Kbit in
-  ``fv_md_crq``; ``make ff-arrays`` has not been run since); region reuse in fv_md_breg is not
-  built; the unit tests cannot check MBs that
+- md: synthesized with all of its RTL in the complete ``make synth`` run (996,822 cells,
+  117,533 flip-flops; alone it misses setup from an input port, below, timing); ``make
+  ff-arrays`` has not been run since the context look-ahead and the chroma store (``fv_md_cla``,
+  the second context register of 857 bits in ``fv_md_fin``, the two-entry chroma store of 2 Kbit
+  in ``fv_md_crq``); region reuse in fv_md_breg is not built; the unit tests cannot check MBs that
   fall back to I_PCM (they refuse such frames); fv_md has no BRD_LAT parameter, which doc/md.rst
   (Ports of fv_md) lists.
 - md: the chroma reads of the skip and direct candidates leave F's path only where the next
@@ -504,50 +501,40 @@ removal checks of the unbuffered reset nets wait for the layout flow, syn/sta.tc
 clocks, no buffering of high-fanout nets and no hold repair (both come with the layout flow);
 setup at the slow corner, hold at the fast corner:
 
-- Netlists: the bottom-up ``make synth`` run of the multi-camera configuration on the tree
-  before this SDC (20 December; every unit and the top level synthesized with its instance's
-  parameters, fv_md in 88 minutes); the synthesis takes only the clock period from the SDC,
-  which is unchanged. Re-timed with the SDC as it is now by OpenSTA: each unit alone by
-  syn/sta.tcl with syn/fv_unit.sdc, the assembled design by syn/sta_top.tcl with
-  syn/fv_venc.sdc, at both corners (as ``make synth`` runs them now). fv_tq_mb was synthesized
-  again after its change by ``make synth SYNTH_TOP=fv_tq_mb SYNTH_F=rtl/tq/tq.f
-  SYNTH_SDC=syn/fv_unit.sdc``; that netlist is the one timed. fv_fme likewise, after its
-  region-bank write stage, by ``make synth SYNTH_TOP=fv_fme SYNTH_F=rtl/fme/fme.f
-  SYNTH_SDC=syn/fv_unit.sdc`` (both corners timed by that target); the assembled figures below
-  still use the earlier fv_fme netlist. The sensor-node configuration is not synthesized.
-- Assembled design, setup (slow corner): with the netlists above, core_clk missed by -304.0 ps
-  (-204.0 ps with the previous SDC) at 12 endpoints, all from rfc's belt read valid
-  (u_rfc/u_bank.s6_v_q[2]) into mc's luma read (u_mc/u_lrd): rfc's output inverter drove 225 fF of
-  mc's loads (the write enables of mc's 45 response-buffer macros) unbuffered (1,454 ps). mc now
-  registers the response at its luma read unit's input (doc/mc.rst); fv_mc was synthesized again by
-  ``make synth SYNTH_TOP=fv_mc SYNTH_F=rtl/tq/mc.f SYNTH_SDC=syn/fv_unit.sdc`` and its netlist, with
-  the fv_tq_mb and fv_fme netlists of their own runs (this list), put in place of the run's; the
-  OpenSTA and summary steps of syn/fv_synth.py then timed the assembled design with syn/fv_venc.sdc
-  (the other units' netlists not synthesized again: a run's stamp covers every source of the
-  configuration): core_clk +23.2 ps (inside dbf, its state to a line-buffer address), axi_aclk
-  +1,389.2 ps (m_axi_rvalid to the R FIFO), PCLK +6,036.9 ps, no violating endpoint among the worst
-  2,000 of each path group. Every crossing constraint found its registers and no path between two
-  domains runs outside the crossing cells. The RTL of md, nal, dbf, sched, src, mem and rc changed
-  after those netlists and is not in that timing.
-- Assembled design, hold (fast corner): misses at core_clk -22.0 ps (14,137 endpoints, every one
-  a register into a fakeram or fakeregfile input: the macros' 50 ps hold time is above a
-  flip-flop's clock-to-output), axi_aclk -5.8 ps (803 endpoints, AXI input ports such as
-  m_axi_rid into the R FIFO's registers) and PCLK -1.5 ps (PENABLE into the APB slave's
-  state); no miss between standard-cell registers. These need hold buffers, which the layout
-  flow inserts after clock-tree synthesis; ``make pnr`` has not run.
-- Units alone with syn/fv_unit.sdc, worst setup slack (slow corner) / hold slack (fast
-  corner), ps: md -18.1 / -62.8, fme +243.0 / -62.8, ime +339.6 / -10.0, rfn +490.0 / -11.6,
-  rfc +196.4 / -27.0, tq_mb +40.1 / -62.8, mc +212.3 / -62.8, dbf +23.2 / -62.8, vlc +553.5 /
-  -62.8, nal +145.2 / -62.8, nbr +401.3 / -18.6, mem_port +456.8 / -28.6 (its clk domain only;
-  the AXI side is timed in the assembled design), sch_regs +1,098.9 / -10.9 (likewise),
-  sch_cmd -21.4 / -62.8, src +661.2 / -44.9, rc +560.7 / -21.8. Every unit misses hold: input
-  ports into registers (the 0 minimum input delay with no neighbour's clock-to-output) and
-  registers into the macros (as above). Setup misses, all from input ports with the quarter
-  period of input delay, none between registers: sch_cmd (8 endpoints:
-  sch_reg_desc_head into the descriptor-fetch address of fv_sch_dma, sch_reg_tdiv into the
-  timer; met in the assembled design), md (6 endpoints: md_nbr_cr_valid into the Intra4x4
-  prediction registers u_l.u_i4.md_i4_p_pred_q; from nbr's register the assembled path meets
-  by 327.6 ps).
+- Netlists: a complete bottom-up ``make synth SYNTH_CONFIGS=multicam SYNTH_JOBS=3`` run (every
+  unit and the top level synthesized with its instance's parameters, 90 minutes, fv_md 80 of
+  them, both corners timed) of the tree before the sequencer's group readiness (doc/sched.rst,
+  run end); then fv_sch_cmd, the only unit whose RTL changed since, synthesized again by the same
+  ORFS step with the other units' netlists kept (a run's stamp covers every source of the
+  configuration, so ``make synth`` itself would have synthesized all of them again), and the
+  assembled design timed again by the OpenSTA and summary steps of syn/fv_synth.py. The
+  sensor-node configuration is not synthesized.
+- Assembled design, setup (slow corner): core_clk +40.1 ps (inside tq, u_mbdp.u_fwd4's output
+  valid into the quantizer's product registers), axi_aclk +1,397.6 ps (m_axi_rvalid to the R
+  FIFO), PCLK +6,029.2 ps; no violating endpoint among the worst 2,000 of each path group.
+  The registers of fv_sch_cmd have at least +432.2 ps (the sequencer) and +449.7 ps (the start
+  engine), from OpenSTA's report_checks to their inputs on the same assembled design. Every
+  crossing constraint found its registers and no path between two domains runs outside the
+  crossing cells.
+- Assembled design, hold (fast corner): misses at core_clk -22.0 ps, axi_aclk -5.8 ps and PCLK
+  -1.5 ps: registers into the fakeram or fakeregfile inputs (the macros' 50 ps hold time is
+  above a flip-flop's clock-to-output) and input ports (AXI inputs into the R FIFO's registers,
+  PENABLE into the APB slave's state); no miss between standard-cell registers. These need
+  hold buffers, which the layout flow inserts after clock-tree synthesis; ``make pnr`` has not
+  run.
+- Units alone with syn/fv_unit.sdc (syn/sta.tcl on each netlist of that run), worst setup slack
+  (slow corner) / hold slack (fast corner), ps: md -112.3 / -62.8, fme +243.0 / -62.8, ime
+  +339.6 / -10.0, rfn +490.0 / -11.6, rfc +196.4 / -27.0, tq_mb +40.1 / -62.8, mc +323.3 /
+  -44.9, dbf +76.1 / -62.8, vlc +505.9 / -62.8, nal +228.1 / -62.8, nbr +401.3 / -18.6,
+  mem_port +486.2 / -28.6 (its clk domain only; the AXI side is timed in the assembled design),
+  sch_regs +1,022.7 / -12.0 (likewise), sch_cmd +20.3 / -62.8 (from the sch_reg_soft_rst input
+  port), src +635.4 / -44.9, rc +634.9 / -21.8. Every unit misses hold: input ports into
+  registers (the 0 minimum input delay with no neighbour's clock-to-output) and registers into
+  the macros (as above). md misses setup alone (total negative slack -1,750.6 ps), every
+  violating path from the input port fme_md_hdr_valid, with the quarter period of input delay,
+  into the Intra4x4 prediction registers (u_l.u_i4.md_i4_p_pred_q): about 1.5 ns of md's logic
+  behind an unregistered input; from fme's register the assembled design meets. Not mended:
+  the port's fan-in into the I4 predictor would need a register stage in md.
 - fme alone (``make synth SYNTH_TOP=fv_fme SYNTH_F=rtl/fme/fme.f SYNTH_SDC=syn/fv_unit.sdc``,
   slow corner): the worst setup path, +243.0 ps, is a read-address bit of the region banks, one
   gate driving the read addresses of all 90 macros (450 fF, a 3.2 ns transition before
@@ -613,6 +600,7 @@ Checks not yet run
   ``fv_venc_top_desc_sensor`` needs a whole-encoder build of the mutated copy, is the longest.
 - pnr (layout of the smallest configuration, gate-level reset check): not run; it needs the
   whole design.
-- synth: the sensor-node configuration is not synthesized, and the multi-camera figures above
-  are OpenSTA re-timings of netlists synthesized before the SDC change (above, timing), not
-  one ``make synth`` run of this tree; only fv_tq_mb and fv_fme were synthesized again alone.
+- synth: the sensor-node configuration is not synthesized; the multi-camera figures above come
+  from one complete ``make synth`` run of the tree before the sequencer's group readiness, with
+  fv_sch_cmd synthesized again for it (above, timing), not from one ``make synth`` run of this
+  tree.

@@ -131,7 +131,7 @@ each row:
 | Deblocking, cycles per MB (budget 200) | 126.7 | unit bench | `make test` (`fv_dbf`) |
 | Mutants killed | 29 of 30, 1 waived | | `make mutants` |
 | `.ci/run` wall time on a clean clone, two cores / six cores (`taskset`) | 774 s on eight cores (lint 53, test 492 with 182 passed, 0 failed and 7 known failures, elab 60, coverage 1, formal 1, mutants 167); earlier trees: 3,323 s on two cores, 1,245 s on six | | `.ci/run` |
-| Timing of the multi-camera configuration assembled from its unit netlists, syn/fv_venc.sdc | setup at the slow corner: core +23.2, AXI +1,389.2, APB +6,036.9 ps; hold at the fast corner: core -22.0, AXI -5.8, APB -1.5 ps, missed (registers into RAM macros and input ports, before the layout flow's hold repair); no path between two domains outside the crossing cells | | `make synth` netlists (fv_mc, fv_fme, fv_tq_mb synthesized again), re-timed by its OpenSTA steps (`doc/known-issues.rst`) |
+| Timing of the multi-camera configuration assembled from its unit netlists, syn/fv_venc.sdc | setup at the slow corner: core +40.1, AXI +1,397.6, APB +6,029.2 ps; hold at the fast corner: core -22.0, AXI -5.8, APB -1.5 ps, missed (registers into RAM macros and input ports, before the layout flow's hold repair); no path between two domains outside the crossing cells | | `make synth` (complete bottom-up run, fv_sch_cmd synthesized again after its last change, `doc/known-issues.rst`) |
 
 Below CH_REG_RATE 299 (multi-camera) or 150 (sensor-node) a regulator gains slightly less than
 the programmed rate (170 instead of 176 at 176, doc/mem.rst), so that a maximal burst fits in the
@@ -141,33 +141,33 @@ the programmed rate (170 instead of 176 at 176, doc/mem.rst), so that a maximal 
 
 Cells, flip-flops and memory macros of each unit's ORFS netlist, synthesized with the parameters
 of its instance (cells are standard cells, flip-flops included, macros excluded). The netlists
-are those of a complete bottom-up `make synth` run of the tree before the latest RTL changes,
-with `fv_mc`, `fv_fme` and `fv_tq_mb` synthesized again after their timing changes (`make synth
-SYNTH_TOP=<unit> SYNTH_F=<file list> SYNTH_SDC=syn/fv_unit.sdc`) and put in place of the run's;
-the RTL of md, nal, dbf, sched, src, mem and rc changed after those netlists and is not in these
-figures (`doc/known-issues.rst`, timing). The registers above 4 Kbit that stay in flip-flops
-(`make ff-arrays`) are listed in `doc/known-issues.rst`.
+are those of a complete bottom-up `make synth SYNTH_CONFIGS=multicam` run (every unit and the top
+level, 90 minutes at three jobs, fv_md 80 of them) of the tree before the sequencer's group
+readiness, with `fv_sch_cmd` synthesized again with it (the only RTL change since) and the
+assembled design timed again by the run's OpenSTA steps (`doc/known-issues.rst`, timing). The
+registers above 4 Kbit that stay in flip-flops (`make ff-arrays`) are listed in
+`doc/known-issues.rst`.
 
 | Unit (instance) | Cells | Flip-flops | Macros | Macro bits |
 |---|---|---|---|---|
-| `fv_md` (u_venc.u_pipe.u_md) | 970,271 | 114,632 | 4 | 24,576 |
+| `fv_md` (u_venc.u_pipe.u_md) | 996,822 | 117,533 | 4 | 24,576 |
 | `fv_fme` (u_venc.u_pipe.u_fme) | 396,853 | 52,837 | 102 | 155,392 |
 | `fv_ime` (u_venc.u_pipe.u_ime) | 123,111 | 16,900 | 0 | 0 |
 | `fv_rfn` (u_venc.u_pipe.u_rfn) | 150,899 | 21,569 | 0 | 0 |
 | `fv_rfc` (u_venc.u_pipe.u_rfc) | 452,997 | 75,854 | 128 | 1,048,576 |
 | `fv_tq_mb` (u_venc.u_pipe.u_tq) | 137,669 | 13,182 | 11 | 31,936 |
 | `fv_mc` (u_venc.u_pipe.u_mc) | 88,074 | 14,359 | 53 | 115,392 |
-| `fv_dbf` (u_venc.u_pipe.u_dbf) | 92,222 | 8,962 | 38 | 294,912 |
-| `fv_vlc` (u_venc.u_pipe.u_vlc) | 45,218 | 7,829 | 2 | 16,384 |
-| `fv_nal` (u_venc.u_pipe.u_nal) | 43,446 | 5,751 | 8 | 30,464 |
+| `fv_dbf` (u_venc.u_pipe.u_dbf) | 92,547 | 8,963 | 38 | 294,912 |
+| `fv_vlc` (u_venc.u_pipe.u_vlc) | 44,868 | 7,829 | 2 | 16,384 |
+| `fv_nal` (u_venc.u_pipe.u_nal) | 43,961 | 5,760 | 8 | 30,464 |
 | `fv_nbr` (u_venc.u_pipe.u_nbr) | 68,420 | 14,030 | 16 | 131,072 |
-| `fv_mem_port` (u_venc.u_mem_port) | 118,068 | 21,092 | 27 | 39,744 |
-| `fv_sch_regs` (u_venc.u_sch_regs) | 37,039 | 7,495 | 0 | 0 |
-| `fv_sch_cmd` (u_venc.u_sch_cmd) | 73,460 | 14,040 | 2 | 8,192 |
-| `fv_src` (u_venc.u_src) | 30,230 | 4,589 | 4 | 32,768 |
-| `fv_rc` (u_venc.u_rc) | 18,655 | 2,454 | 2 | 16,384 |
-| top level (reset synchronizers, wiring) | 26 | 8 | 0 | 0 |
-| **total** | 2,846,658 | 395,583 | 397 | 1,945,792 |
+| `fv_mem_port` (u_venc.u_mem_port) | 122,559 | 22,598 | 27 | 59,904 |
+| `fv_sch_regs` (u_venc.u_sch_regs) | 36,902 | 7,495 | 0 | 0 |
+| `fv_sch_cmd` (u_venc.u_sch_cmd) | 74,119 | 14,139 | 2 | 8,192 |
+| `fv_src` (u_venc.u_src) | 30,376 | 4,589 | 4 | 32,768 |
+| `fv_rc` (u_venc.u_rc) | 18,696 | 2,454 | 2 | 16,384 |
+| top level (reset synchronizers, wiring) | 27 | 8 | 0 | 0 |
+| **total** | 2,878,900 | 400,099 | 397 | 1,965,952 |
 
 The timing of each unit synthesized on its own and of the assembled design, with the SDC's port
 delays, drive, load and clock uncertainty, is listed in `doc/known-issues.rst`.
