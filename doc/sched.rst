@@ -372,7 +372,9 @@ of the frame):
 
 1. Wait until the channel has as many free staging slots as the group has rows (CH_STG_SLOT_CNT
    minus the slots assigned and not yet freed by ``nal_sch_free``), and, for a P or B frame
-   after the frame's first group, until the belt offset d16 of the previous group is final.
+   after the frame's first group, until the belt offset d16 of the previous group is final
+   (the group wait; a best-effort run reaches it only when both hold already: run end and group
+   readiness, below).
    Then assign the rows' staging slots in turn (slot counter modulo CH_STG_SLOT_CNT) and arm
    fv_sch_d16 with the group's first position and count limit (P and B frames).
 2. Compute the belt tops BT / 16 per list as doc/belt.rst gives (belt position: ``Y_s + d16 -
