@@ -370,7 +370,7 @@ What absorbs bursts:
 * packing time: row staging in memory decouples nal completely from the pipeline; dispatch
   of a group waits for a free staging slot per row of the group, and a best-effort run whose
   next group cannot get them holds its group's last MB or ends there (doc/sched.rst, run end),
-  so the pipeline never blocks on output space and a full ring holds only its channel;
+  so the pipeline never blocks on output space;
 * write back-pressure: write credits reserved for reconstruction and bitstream writes.
 
 Frame tags and the frame-parameter table

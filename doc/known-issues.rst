@@ -244,6 +244,11 @@ Weaknesses
   quantum, and each such group costs a resumption (descriptor slot read, table write, a new tag,
   and with DBF_IDC 0 the deblocking save and restore); the cost has not been measured in make
   perf, whose channels have eight slots.
+- sched: while a best-effort run holds its group's last MB for slots that its full ring keeps,
+  another best-effort channel waits too, until a real-time frame waits or the held run's groups
+  reach its quantum (then the run ends there); with a large quantum a best-effort channel whose
+  ring software does not read delays the other best-effort channels that long
+  (``fv_venc_enc_held_abort_*`` checks exactly this with quantum 255).
 - sched: a continuing best-effort run holds its group's last MB until the belt offset of the
   group is final, so that MB enters the pipeline later than before by the wait (0 at
   multi-camera in every top-level run, up to a few hundred cycles at sensor-node, where d16
