@@ -191,9 +191,6 @@ are not per-frame figures there.
 - Every test of doc/testplan.rst with status planned is not written yet: at the top level the
   scheduling test of EDF and WRR (``fv_venc_sched_multicam``), the frame-error, interrupt and
   group-switch race tests, and make pnr.
-- coverage: the top-level encoding tests miss the switch points (``bin:cg_switch.cp_point.*``;
-  nothing samples cg_switch: the top-level environment has no monitor of the scheduler's channel
-  switches), accepted in dv/coverage/known_misses.
 - coverage: the encoding tests also miss, accepted in dv/coverage/known_misses, the clamped center
   ``bin:cg_center.x_side_cause.bottom_x_frame`` (the panning tests clamp bottom centers by the belt
   only); the environment's self-test ``fv_env_sb_cover`` hits it against the model alone.

@@ -379,10 +379,11 @@ class fv_venc_enc_chan #(
     int                     eff_h;
     int                     n_ref;
     int                     l0_idx = -1;
+    addr_t                  src_end;
     // The source must lie in the channel's source area (src_base(i) does for i < 24; a frame
     // placed beyond it would overwrite, and be overwritten by, the reconstructions)
-    if (lay.src_y < region + OfsSrc || lay.src_y + addr_t'(lay.footprint()) > region + OfsRec)
-    begin
+    src_end = lay.src_y + addr_t'(lay.footprint());
+    if (lay.src_y < region + OfsSrc || src_end > region + OfsRec) begin
       env.fail($sformatf("%s frame %0d: source outside the channel's source area", tag(), i));
       return -1;
     end

@@ -29,8 +29,9 @@
 // best-effort table writes, the sequencer's run starts, the issue of each group's last MB
 // (RUN_LAST), st_wait_rt, the CH_DESC_HEAD copies and, every cycle, whether a group's last MB is
 // held with d16_ok of its channel 0 and whether a best-effort P or B run is in the group wait of
-// a later group with d16_ok 0 (fv_sch_seq states Q_EMIT and Q_GWAIT). They observe the design
-// and drive nothing.
+// a later group with d16_ok 0 (fv_sch_seq states Q_EMIT and Q_GWAIT); a tenth samples the
+// channel switch points (cg_switch) from the MB commands src takes. They observe the design and
+// drive nothing.
 `timescale 1ns / 1ps
 
 `ifdef FV_CFG_SENSOR
@@ -291,6 +292,26 @@ module tb_fv_venc_top;
                                 probe_mbc_data[FV_MBH_FLG_LSB+FV_MBF_FRM_FIRST],
                                 probe_mbc_data[FV_MBH_FLG_LSB+FV_MBF_GRP_FIRST],
                                 probe_mbc_data[FV_MBH_FLG_LSB+FV_MBF_GRP_LAST], vif.core_cycle);
+  end
+
+  // Channel switch points for the coverage of every encoding test (cg_switch): a run that ends
+  // before its frame does (RUN_LAST without FRM_LAST: a group boundary, and a full ring when the
+  // channel's CH_STATUS.RING_STALL is 1 then), and a run that resumes a frame (RUN_FIRST without
+  // FRM_FIRST), both seen as src takes the MB.
+  wire [CFG_NUM_CH-1:0] probe_ring_stall;
+  assign probe_ring_stall = u_dut.u_venc.sch_stat_ring_stall;
+  always @(posedge vif.core_clk) begin
+    if (enc_cur != null && probe_mbc_take) begin
+      if (probe_mbc_data[FV_MBH_FLG_LSB+FV_MBF_RUN_LAST] &&
+          !probe_mbc_data[FV_MBH_FLG_LSB+FV_MBF_FRM_LAST]) begin
+        enc_cur.cov.sample_switch(fv_env_pkg::FV_ENV_SW_GROUP);
+        if (probe_ring_stall[probe_mbc_data[FV_MBH_CH_LSB+:FV_MBH_CH_W]])
+          enc_cur.cov.sample_switch(fv_env_pkg::FV_ENV_SW_RING_FULL);
+      end
+      if (probe_mbc_data[FV_MBH_FLG_LSB+FV_MBF_RUN_FIRST] &&
+          !probe_mbc_data[FV_MBH_FLG_LSB+FV_MBF_FRM_FIRST])
+        enc_cur.cov.sample_switch(fv_env_pkg::FV_ENV_SW_RESUME);
+    end
   end
 
   // Command processor and sequencer probes of the real-time start test with P and B frames
