@@ -387,14 +387,15 @@ one-row slices, multi-camera):
   worst 4,044 (missed), P mean 1,708.5 worst 1,790 (met); 205.2 core cycles per MB; bit-exact.
 - ``fv_venc_enc_perf_frame_multicam`` (frame slices on a real-time channel): slice-done latency
   I 4,031 (missed), P 1,735 (met); 205.1 core cycles per MB; bit-exact.
-- ``make perf`` on this tree (every line of dv/tests_perf.list, one run, 20 December): the
-  figures above and below stand within 0.2 cycles per MB and a few tens of cycles of latency:
+- ``make perf`` on this tree (every line of dv/tests_perf.list, one run at two jobs, 20
+  December; the P frame of ``fv_venc_enc_perf_b_multicam`` 224.8): the figures above and below
+  stand within 0.2 cycles per MB and a few tens of cycles of latency:
   ``fv_venc_enc_perf_multicam`` 205.3 (I 185.7, P 224.9), slice-done I worst 4,070, P worst
   1,787; ``fv_venc_enc_perf_b_multicam`` 223.2 (B 259.3); ``fv_venc_enc_perf_lat100_multicam``
   232.5 (I 202.2, P 262.8), slice-done I worst 5,128, P worst 2,046;
   ``fv_venc_enc_perf_b_lat100_multicam`` 247.1 (P 262.8, B 276.4), I worst 5,068;
   ``fv_venc_enc_rt_start_perf_multicam`` worst 321; ``fv_venc_enc_regul_perf_multicam``
-  100.31%, 101.12%, 101.83%, 101.82%; ``fv_venc_enc_perf_sensor`` 441.5 (no sensor-node target).
+  100.31%, 101.12%, 101.83%, 101.82%; ``fv_venc_enc_perf_sensor`` 441.2 (no sensor-node target).
 - At a 100-cycle read latency (100 AXI cycles from the AR transfer to its first R beat, no
   back-pressure), ``fv_venc_enc_lat100_multicam`` (make test; 512x64, 32 x 4 MBs, one-row
   slices, panning texture, IDR, P, B; steady state from the luma tile writes of the middle half
