@@ -191,14 +191,14 @@ are not per-frame figures there.
 - Every test of doc/testplan.rst with status planned is not written yet: at the top level the
   scheduling test of EDF and WRR (``fv_venc_sched_multicam``), the frame-error, interrupt and
   group-switch race tests, and make pnr.
-- coverage: the encoding tests also miss, accepted in dv/coverage/known_misses, the clamped center
+- coverage: the encoding tests miss, accepted in dv/coverage/known_misses, the clamped center
   ``bin:cg_center.x_side_cause.bottom_x_frame`` (the panning tests clamp bottom centers by the belt
   only); the environment's self-test ``fv_env_sb_cover`` hits it against the model alone.
   ``bin:cg_center.cp_side.top`` and ``bin:cg_center.x_side_cause.top_x_belt`` are hit by
   ``fv_venc_enc_big_slice_sensor`` (48x32 noise). Line and branch coverage of the RTL from ``make
   test``: 97.6% of lines and 98.8% of branches (``make coverage``, in the eight-core clean-clone run
   of ``.ci/run`` of this tree; the top-level tests on the shared models carry no line points), every
-  unit folder at 93.3% of lines (rtl/ec) and 95.8% of branches (rtl/sched) or more.
+  unit folder at 93.3% of lines (rtl/ec) and 95.9% of branches (rtl/sched) or more.
 - Clamped-center cover points left_x_frame and top_x_frame: not hit by fv_env_sb_cover; the
   model's search does not produce them on its content (reason in dv/tests/fv_env_cov.bins), and
   they are neither shown reachable nor excluded.
@@ -578,11 +578,11 @@ Checks not yet run
   response payloads at random while their valids stay low, where tb_fv_venc_top serves the AXI
   port with the memory agent, and the test class is written against that harness's interface.
 - CI time: ``.ci/run`` (make lint test elab coverage formal mutants) on a clean clone of this
-  tree on the eight-core machine, with a ``make perf`` run of another clone (three jobs) beside
-  it for its first ten minutes: 774 s (lint 53 s, test 492 s with 182 passed, 0 failed and 7
-  known failures, elab 60 s, coverage 1 s, formal 1 s, mutants 167 s with 29 killed and 1
-  waived), under the half-hour aim of the requirements. Not measured on this tree: a run on two
-  cores (an earlier tree, with fewer tests, took 3,323 s there).
+  tree on the eight-core machine, with a ``make perf`` run of another clone (two jobs) beside it
+  throughout: 1,451 s (lint 96 s, test 965 s with 196 passed, 0 failed and 7 known failures, elab
+  110 s, coverage 2 s, formal 2 s, mutants 276 s with 29 killed and 1 waived), under the
+  half-hour aim of the requirements. Not measured on this tree: a run on two cores (an earlier
+  tree, with fewer tests, took 3,323 s there).
 - Top-level test times (``make test`` in a six-core run of an earlier tree): the 37 tests on the
   shared models take 556 s of run time together; the longest are ``fv_venc_enc_ipb_mix_sensor`` 49
   s, ``fv_venc_regs_multicam`` 48 s (every register of eight channels through the APB port at the
