@@ -383,6 +383,9 @@ CFG_FRAMES_IN_FLIGHT = 4 runs are in flight, since a channel switch overlaps the
 one run with the head of the next and a preempted frame may still be draining. A
 preempted frame does not keep its tag: its tag is retired when its in-flight MBs have drained,
 and its resumption takes a new tag with the same stream parameters and FV_FTB_RUNR = 1.
+Best-effort runs hold at most FV_TAG_BE = CFG_FRAMES_IN_FLIGHT - 2 tags at once, since a run
+whose bitstream ring stays full keeps its tag until software reads the ring; the two others
+are left to real-time runs (doc/sched.rst, tag reserve).
 
 Allocation: sch writes an entry only while the tag is free, then marks it valid before the
 first MB command of the run. Retirement: the entry is released when dbf (all tiles'

@@ -290,9 +290,9 @@ best-effort one. NUM_CH is checked at elaboration (1 to 8).
 Frame start and descriptor checks (fv_sch_start)
 ------------------------------------------------
 
-When the MB sequencer has no run and a tag is free, the engine takes the arbiter's choice (the
-earliest-deadline real-time candidate, else the best-effort one) if that channel is still a
-candidate. A best-effort choice is not taken while a real-time frame waits that the arbiter does
+When the MB sequencer has no run and a tag is free for the choice (tag reserve, below), the
+engine takes the arbiter's choice (the earliest-deadline real-time candidate, else the
+best-effort one) if that channel is still a candidate. A best-effort choice is not taken while a real-time frame waits that the arbiter does
 not offer yet (``st_wait_rt`` below: its descriptor fetch is open, or its candidate is still in
 the comparator tree). A checked best-effort start commits (writes the table entry) only when the
 run's first MB would be dispatched at once: every MB command issued so far has been taken by src
@@ -335,7 +335,21 @@ SPS and PPS), the slice height, rate-control mode and FME_ON of the frame for it
 A resumption (a preempted frame) reads the same slot and writes a new entry with RUNR = 1,
 RUNY0 = the next group row, and the frame's saved values; it is not checked again.
 
-Pre-checks. While the sequencer is busy or no tag is free, the engine checks the fetched
+Tag reserve. Best-effort runs hold at most FV_TAG_BE = FV_TAG_N - 2 (2) tags at once: a
+best-effort choice is taken only while fewer than FV_TAG_BE valid entries of the table belong to
+best-effort runs (CLS = 0; ``st_be_tag_ok``, registered from the valid bits and a per-tag class
+bit written with the entry), while a real-time choice takes any free tag. A run's tag retires
+only after its last slice has been published (Retirement, below), so a best-effort run whose
+bitstream ring stays full holds its tag for as long as software leaves the ring full, and
+preempted segments and resumptions each take a new tag; the reserve keeps two tags that such
+runs can never hold, enough for one real-time run to start while the run before it drains. A
+real-time frame therefore never waits for a tag held by a best-effort run; it may wait for the
+retirement of a real-time run (bounded by that run's drain once its own ring is read). The
+start engine is serial and the count includes the entry it has just written (the entry's valid
+bit rises two cycles after the write, before the engine can take its next choice), so the
+bound is never exceeded; the bound checker asserts it (``a_be_tags``).
+
+Pre-checks. While the sequencer is busy or no tag is free for the choice, the engine checks the fetched
 descriptors of the other candidates (lowest channel first, no tag, no table write): a failing
 descriptor completes at once as above; a passing one is marked and is not pre-checked again
 while it stays in its slot. A marked descriptor starts when the arbiter chooses it, and is
@@ -348,7 +362,10 @@ descriptor fetch is open (``dma_fetch_open``: the tail descriptor is needed or i
 flight) or its fetched descriptor makes it a new-frame candidate, pre-checked or not. A
 best-effort frame waits only with a descriptor that has passed a pre-check, or as a preempted
 frame, so a failing best-effort descriptor never preempts a best-effort run; a failing
-real-time descriptor may end a best-effort run at a group boundary, which then resumes.
+real-time descriptor may end a best-effort run at a group boundary, which then resumes. A
+best-effort frame waits (``st_wait_be``) only while a best-effort tag would be free for it
+(``st_be_tag_ok``: fewer than FV_TAG_BE best-effort entries valid, the running run's own
+included), so the quantum rule never ends a run for a frame that could not start.
 
 CH_CTRL.EN rising sets NEED_IDR and frame_num 0. A frame ending with any error code, and any
 immediate completion other than SKIPPED_LATE, sets NEED_IDR.
@@ -361,7 +378,8 @@ An entry is written only while it is free (valid and pending bits low); its vali
 cycle after the write, so every field is stable before any unit sees the entry valid, and the
 entry does not change while valid. Retirement (``ft_clr``, one tag per cycle) clears the valid and
 abort bits. ``sch_abort[t]`` is set for every valid tag of a frame that has an error cause and
-held until the tag retires. The lowest free tag is taken at run start.
+held until the tag retires. The lowest free tag is taken at run start; best-effort runs hold at
+most FV_TAG_BE of the FV_TAG_N entries (tag reserve, above).
 
 MB sequencer (fv_sch_seq)
 -------------------------
@@ -585,7 +603,7 @@ frame's first MB may also wait for a src slot after the group's end, about one M
 ``fv_venc_enc_rt_start_q2_multicam`` (quantum 2, two-group frames), ``fv_venc_enc_rt_start_p_*``
 (best-effort IDR, P and B frames, quanta 1 and 2) and ``fv_venc_enc_rt_held_ring_*`` (a
 best-effort channel whose bitstream ring stays full, so that its next group's staging slots do
-not come free) check the bound with 100-cycle reads; ``make perf`` measures it
+not come free), ``fv_venc_enc_rt_tag_*`` (best-effort runs holding tags behind full rings) check the bound with 100-cycle reads; ``make perf`` measures it
 (``fv_venc_enc_rt_start_perf_multicam``).
 
 Context state
@@ -692,4 +710,8 @@ most 5 cycles after its run start and 4 after the issue of the previous group's 
 top-level test of ``dv/tests.list``; the top-level tests that exercise the sequencer's run ends
 are the real-time start tests (``fv_venc_enc_rt_start_*``), the held-ring tests
 (``fv_venc_enc_rt_held_ring_*``), the abort and soft-reset tests of a held or preempted frame
-(``fv_venc_enc_held_*``) and the encoding tests of several channels.
+(``fv_venc_enc_held_*``), the tag-reserve tests (``fv_venc_enc_rt_tag_*``: four or two
+best-effort channels whose runs stop behind full rings, then a real-time frame) and the encoding
+tests of several channels. The checker also asserts that at most FV_TAG_BE valid table entries
+belong to best-effort runs (``a_be_tags``) and that a best-effort run starts only while fewer
+than FV_TAG_BE did before it (``a_be_tag_start``).

@@ -18,6 +18,7 @@
 localparam integer FV_CH_W = (CFG_NUM_CH > 1) ? $clog2(CFG_NUM_CH) : 1;
 localparam integer FV_TAG_N = CFG_FRAMES_IN_FLIGHT;            // frame tags
 localparam integer FV_TAG_W = (CFG_FRAMES_IN_FLIGHT > 1) ? $clog2(CFG_FRAMES_IN_FLIGHT) : 1;
+localparam integer FV_TAG_BE = CFG_FRAMES_IN_FLIGHT - 2;          // tags best-effort runs may hold
 
 // Frame geometry in MBs
 localparam integer FV_MAX_MBW = CFG_MAX_WIDTH / 16;            // MB columns (256 / 22)
