@@ -921,6 +921,12 @@ Rules:
   accepts a write request only with a write slot: of the CFG_MAX_WR_OUT (16 / 4) slots,
   FV_WR_RSV_REC (4 / 1) are reserved for RECW and FV_WR_RSV_BS (4 / 1) for STGW and BSW;
   other writes use the rest.
+* Response tracking: a client that keeps a record per request until its response (a tag or
+  length FIFO, a count) offers a request only while that record has room. mem does not bound
+  a client's requests without a response by CFG_MAX_RD_OUT or CFG_MAX_WR_OUT: requests of an
+  aborted frame complete locally behind the client's AXI bursts (one write client may have
+  ORD_DEPTH + 3 requests without a response, doc/mem.rst, checkers), and AXI sets no bound on the
+  response latency.
 * Regulators: mem gates the requests of channel CH with its token bucket (rate and depth in
   bytes, doc/registers.rst); AxQOS comes from the channel's class register.
 * Errors: an SLVERR or DECERR response is passed to the client (``r_resp`` on every beat of
