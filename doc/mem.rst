@@ -292,9 +292,11 @@ cycle that 1,024 bytes per MB at 240 cycles per MB need.
 Regulators
 ----------
 
-One fv_mem_bucket per channel, in units of 1/256 byte, holds each channel within 5% of its byte
-budget (``CH_REG_RATE`` / 256 x 10,000 bytes) over every 10,000 core cycles, for every setting
-the register map accepts (doc/registers.rst, regulators). Rate 0 disables the bucket (no gate,
+One fv_mem_bucket per channel, in units of 1/256 byte, holds each channel at most 5% above its
+byte budget (``CH_REG_RATE`` / 256 x 10,000 bytes) over every 10,000 core cycles, for every
+setting the register map accepts, and gives a channel that always has requests waiting the gain
+g below per core cycle: within 5% below the budget from r = 150 / 80, g / r of it below
+(doc/registers.rst, regulators; doc/known-issues.rst). Rate 0 disables the bucket (no gate,
 no charge); requests of aborted frames that complete locally are not AXI requests and are
 neither gated nor charged.
 
@@ -305,7 +307,10 @@ shifts of constants; the port evaluates no divide.
 
 * Gain per core cycle: g = r - max(0, K - floor(3r / 64)) with K = ceil(256 L / (W - 1 + S)) =
   14 / 7. The gain equals the rate from r = 299 / 150 up; below, the port keeps up to K / 256
-  byte per cycle back (at r = 176 in multi-camera, 170 of 176; at r = 32, 19 / 26).
+  byte per cycle back (at r = 176 in multi-camera, 170 of 176; at r = 32, 19 / 26). g / r is at
+  least 0.95 from r = 150 / 80 and is 59.4% / 81.3% at r = 32 and 82.8% / 93.8% at r = 64: the
+  upper bound below needs the margin because a burst of L bytes is a large part of a low
+  budget (41% / 20% at r = 32).
 * Capacity: C = min(D, max(B0, floor(7r / 4) - L)) bytes. ``CH_REG_DEPTH`` above this bound is
   held at it.
 * Rule: each core cycle the bucket gains g and is clamped at C; each AXI request of the
