@@ -1,20 +1,20 @@
 // fv_sch_start: frame start engine of the command processor.
-// Function: when the MB sequencer needs a run (seq_need_run) and a frame tag is free, takes
-//   the arbiter's choice (the earliest-deadline real-time candidate, else the round-robin
+// Function: when the MB sequencer needs a run (seq_need_run) and a tag is free for the choice,
+//   takes the arbiter's choice (the earliest-deadline real-time candidate, else the round-robin
 //   best-effort one while no real-time frame waits, st_wait_rt counting open fetches), reads
-//   the channel's descriptor from the buffer (FV_DSC_BYTES slot of fv_sch_dma), checks it
-//   (doc/formats.rst, descriptor checks; then NEED_IDR; then the late-skip policy) and either
-//   writes a frame-parameter table entry and starts the run, or completes the descriptor at
-//   once (FV_ST_BUS_ERR, FV_ST_BAD_DESC, FV_ST_NEED_IDR, FV_ST_SKIPPED_LATE) through st_imm_*.
-//   A preempted frame resumes the same way with a new tag (RUNR = 1), without checks. A
-//   best-effort start commits only when its first MB would be dispatched at once (seq_disp_ok)
-//   and is given up if a real-time frame waits by then. While the sequencer is busy or no tag
-//   is free, the engine pre-checks the other fetched descriptors (lowest channel first, no
-//   tag): a failing one completes at once, a passing one is marked and waits for the arbiter
-//   (checked again when it starts). Per channel it keeps NEED_IDR, frame_num, the last IDR
-//   frame's size and PPS.
+//   the descriptor from the buffer (FV_DSC_BYTES slot of fv_sch_dma), checks it (descriptor
+//   checks, NEED_IDR, late skip) and either writes a frame-parameter table entry and starts the
+//   run, or completes the descriptor at once (FV_ST_*) through st_imm_*. A preempted frame
+//   resumes the same way with a new tag (RUNR = 1), without checks. Tag reserve: a real-time
+//   choice takes any free tag, a best-effort one only while fewer than FV_TAG_BE busy tags
+//   belong to best-effort runs (st_be_tag_ok). A best-effort start commits only when its first
+//   MB would be dispatched at once (seq_disp_ok) and is given up if a real-time frame waits by
+//   then. While the sequencer is busy or no tag is free for the choice, the engine pre-checks
+//   the other fetched descriptors (lowest channel first, no tag): a failing one completes at
+//   once, a passing one is marked. Per channel it keeps NEED_IDR, frame_num, IDR size and PPS.
 // Latency: choice to table write 6 + DSC_RD beats cycles (14 at 128-bit beats), plus the wait
-//   for seq_disp_ok of a best-effort start; table write to st_run_valid 2 cycles.
+//   for seq_disp_ok of a best-effort start; table write to st_run_valid 2 cycles; table write
+//   or retirement to st_be_tag_ok 2 cycles.
 // Handshakes: st_imm_valid/ready stream (registered); st_run_valid, st_frm_valid, arb_be_take
 //   and ft_wr_en are pulses.
 module fv_sch_start #(
@@ -152,6 +152,10 @@ module fv_sch_start #(
   generate
     if (FV_MEM_ADDR_W != 40) begin : g_bad_addr
       $error("fv_sch_start: descriptor addresses are 40 bits (address bits 39:8 per word)");
+      fv_sch_start_illegal_parameter u_stop ();
+    end
+    if (FV_TAG_BE < 1) begin : g_bad_tag_be
+      $error("fv_sch_start: FV_TAG_BE = FRAMES_IN_FLIGHT - 2 must be at least 1");
       fv_sch_start_illegal_parameter u_stop ();
     end
   endgenerate
@@ -317,9 +321,46 @@ module fv_sch_start #(
 
   assign pick_vld = (arb_rt_vld || arb_be_vld) && arb_cand[pick_ch];
 
+  // ---- Tag reserve -------------------------------------------------------------------------
+  // be_tag_q[t]: the entry last written into tag t belongs to a best-effort run (CH_CLASS is
+  // locked while the channel is enabled, so it is the entry's CLS field). It counts only while
+  // ft_busy[t]. ft_busy is the valid bit or the pending bit of the cycle after the write, so a
+  // tag counts from the cycle after its write (ft_wr_en in cycle W: busy in W + 1, st_be_tag_ok
+  // registered from it in W + 2), while the engine, in S_VLD and S_RUN in W + 1 and W + 2, can
+  // take its next choice in S_IDLE at W + 3 at the earliest. Only this engine writes the table
+  // and only one start is in progress at a time, so between a best-effort choice (taken while
+  // fewer than FV_TAG_BE busy tags were best-effort) and its table write the count can only
+  // fall (retirements); the write makes it at most FV_TAG_BE. A retirement raises st_be_tag_ok
+  // one cycle late, which only delays a best-effort choice.
+  reg     [FV_TAG_N-1:0] be_tag_q;  // per tag: written by a best-effort run
+  reg     [  FV_TAG_W:0] be_tag_cnt;  // busy tags of best-effort runs
+  reg                    be_tag_ok_q;  // be_tag_cnt below FV_TAG_BE in the previous cycle
+  integer                i3;  // loop index of one always block
+
+  always @(*) begin
+    be_tag_cnt = {(FV_TAG_W + 1) {1'b0}};
+    for (i3 = 0; i3 < FV_TAG_N; i3 = i3 + 1) begin
+      be_tag_cnt = be_tag_cnt + {{FV_TAG_W{1'b0}}, (ft_busy[i3] && be_tag_q[i3])};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      be_tag_q    <= {FV_TAG_N{1'b0}};
+      be_tag_ok_q <= 1'b1;
+    end else begin
+      if (ft_wr_en) begin
+        be_tag_q[ft_wr_tag] <= !sch_reg_class[ch_q];
+      end
+      be_tag_ok_q <= (be_tag_cnt < FV_TAG_BE[FV_TAG_W:0]);
+    end
+  end
+
+  wire st_be_tag_ok = be_tag_ok_q;  // a best-effort choice may take a tag
+
   // Pre-check choice: a candidate that is not a preempted frame holds a fetched descriptor of
   // a channel with no frame in flight (fv_sch_cmd, candidates).
-  assign pc_cand  = arb_cand & ~seq_pre & ~chk_q;
+  assign pc_cand = arb_cand & ~seq_pre & ~chk_q;
 
   always @(*) begin
     pc_any = 1'b0;
@@ -503,9 +544,13 @@ module fv_sch_start #(
   // (at once from S_DEC, else S_WAIT until seq_disp_ok); it is given up if a real-time frame has
   // started to wait by then (in S_WAIT).
   // A real-time start commits at once: it is never given up.
+  // A tag is free for the choice: any free tag for a real-time choice, and for a best-effort
+  // one also the tag reserve (st_be_tag_ok). A best-effort choice held back by the reserve lets
+  // the pre-checks run, as a busy sequencer does.
   reg  wait_rt_q;
-  wire go = seq_need_run && free_any && pick_vld && (arb_rt_vld || !wait_rt_q);
-  wire pc_go = !(seq_need_run && free_any) && pc_any;
+  wire tag_ok = free_any && (arb_rt_vld || st_be_tag_ok);
+  wire go = seq_need_run && tag_ok && pick_vld && (arb_rt_vld || !wait_rt_q);
+  wire pc_go = !(seq_need_run && tag_ok) && pc_any;
   wire commit_ok = arb_cand[ch_q];  // the channel is still a candidate
   wire imm_take = st_imm_valid && st_imm_ready;
 
@@ -594,7 +639,10 @@ module fv_sch_start #(
   // channel waits from its doorbell: its descriptor fetch is open, or its fetched descriptor
   // makes it a new-frame candidate (checked or not yet). A best-effort frame waits only with a
   // descriptor that passed a pre-check, or preempted, so a failing best-effort descriptor never
-  // causes a preemption.
+  // causes a preemption, and only while the tag reserve lets a best-effort run start
+  // (st_be_tag_ok, the running run's tag counted), so the quantum rule never ends a run for a
+  // frame that could not start. No best-effort tag is taken while a run is in progress, so the
+  // count does not rise between the run end and the waiting frame's choice.
   reg wait_be_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -602,7 +650,8 @@ module fv_sch_start #(
       wait_be_q <= 1'b0;
     end else begin
       wait_rt_q <= (((dma_fetch_open | (arb_cand & ~seq_pre)) & sch_reg_class) != {NUM_CH{1'b0}});
-      wait_be_q <= ((((chk_q & ~seq_pre) | seq_pre) & arb_cand & ~sch_reg_class) != {NUM_CH{1'b0}});
+      wait_be_q <= st_be_tag_ok &&
+                   ((((chk_q & ~seq_pre) | seq_pre) & arb_cand & ~sch_reg_class) != {NUM_CH{1'b0}});
     end
   end
 
