@@ -2,20 +2,20 @@
 // Checks: the stream rules (valid and payload held until ready, no X on valids) of every stream
 // it drives and of the rate-control answer it takes; the frame-parameter table rules (an entry
 // is written only while free, its valid bit rises only after the write, it does not change
-// while valid, abort bits only on valid tags, retirement of valid tags, one at a time); the MB
-// command order on each of the three streams (a run's MBs in consecutive positions, runs not
-// interleaved, RUN_FIRST after RUN_LAST, tag valid, coordinates inside the frame, DEP before
-// POS, the row and frame flags); the group-start event before the first MB command of its
-// segment; at most one row QP request open; staging slots in use never above the slot count;
-// the descriptor client's burst shapes and write-data order; non-empty interrupt records; a
-// run starts only on an idle sequencer, a best-effort run commits only with seq_disp_ok (its
-// first MB dispatched at once), a pre-check never starts one, a completion record
-// is only made for a channel whose descriptor slot is full, and CH_STATUS.BUSY falls only in
-// the cycle CH_DESC_TAIL advances, and CH_CTRL.EN rises only while BUSY is 0; a best-effort run
-// starts, and waits in the sequencer's group wait, only while its group can start at once (free
-// slots for the group's rows, d16 final), and its group-start events come at most 5 cycles after
-// its start and 4 after the previous group's last MB enters the header register; a best-effort
-// candidate has seq_grp_rdy, which without a preempted frame means no slot in use.
+// while valid, abort bits only on valid tags, retirement of valid tags, one at a time); the tag
+// reserve (at most FV_TAG_BE valid entries of best-effort runs, a best-effort run written only
+// while fewer were valid); the MB command order on each of the three streams (consecutive
+// positions, runs not interleaved, RUN_FIRST after RUN_LAST, tag valid, coordinates inside the
+// frame, DEP before POS, row and frame flags); the group-start event before its segment's first
+// MB command; one row QP request open at most; staging slots in use never above the slot count;
+// the descriptor client's burst shapes and write-data order; non-empty interrupt records; a run
+// starts only on an idle sequencer, a best-effort run commits only with seq_disp_ok, a pre-check
+// never starts one, a completion record only for a full descriptor slot, CH_STATUS.BUSY falls
+// only as CH_DESC_TAIL advances and CH_CTRL.EN rises only while BUSY is 0; a best-effort run
+// starts, and waits in the group wait, only while its group can start at once (free slots for
+// its rows, d16 final), its group-start events come at most 5 cycles after its start and 4
+// after the previous group's last MB enters the header register; a best-effort candidate has
+// seq_grp_rdy, which without a preempted frame means no slot in use.
 // Bound by dv/assert/sched/fv_sch_bind.sv; violations go through fv_chk_log_pkg.
 module fv_sch_chk #(
   parameter int NUM_CH           = 8,       // channels (descriptor rings)
@@ -339,6 +339,41 @@ module fv_sch_chk #(
   a_cpl_slot :
   assert property (cpl_push |-> slot_full[cpl_ch])
   else fv_chk_log::report("sch_cpl_slot", "completion record for a channel without a descriptor");
+
+  // ---- Tag reserve (doc/sched.rst, frame start) --------------------------------------------
+  // Valid entries of best-effort runs, counted from the table's valid bits and the entries' CLS
+  // fields. Best-effort runs hold at most FV_TAG_BE tags, so that a real-time frame never waits
+  // for a tag held by best-effort runs; a best-effort entry is written only while fewer than
+  // FV_TAG_BE valid entries are best-effort (the entry written is not valid in that cycle).
+  int be_vld_n;  // valid table entries with CLS best-effort
+  always_comb begin
+    be_vld_n = 0;
+    for (int t = 0; t < FV_TAG_N; t++) begin
+      if (sch_ftab_vld[t] &&
+          (sch_ftab[t*FV_FTB_W+FV_FTB_CLS_LSB +: FV_FTB_CLS_W] == FV_CLS_BE)) begin
+        be_vld_n++;
+      end
+    end
+  end
+  a_be_tags :
+  assert property (be_vld_n <= FV_TAG_BE)
+  else
+    fv_chk_log::report(
+      "sch_be_tags", $sformatf(
+      "%0d valid table entries of best-effort runs (bound %0d)", be_vld_n, FV_TAG_BE));
+  a_be_tag_start :
+  assert property (ft_wr_en && ft_wr_be |-> be_vld_n < FV_TAG_BE)
+  else
+    fv_chk_log::report("sch_be_tag_start", $sformatf(
+                       "best-effort entry written with %0d best-effort entries valid (bound %0d)",
+                       be_vld_n,
+                       FV_TAG_BE
+                       ));
+  c_be_tags_full :
+  cover property (be_vld_n == FV_TAG_BE);
+  c_rt_start_be_full :
+  cover property (st_run_valid && (st_run_ent[FV_FTB_CLS_LSB +: FV_FTB_CLS_W] == FV_CLS_RT) &&
+                  (be_vld_n == FV_TAG_BE));
 
   // ---- MB command order, per stream --------------------------------------------------------
   logic [         2:0] ms_valid;
