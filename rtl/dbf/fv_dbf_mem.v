@@ -5,12 +5,13 @@
 //   each burst into a 64-word queue (a RAM read ahead into a two-entry FIFO). The engine takes
 //   one job at a time: write request, then LEN + 1 beats (a word is one beat at 128 bits, two
 //   beats low half first at 64 bits), then the next job.
-//   Each write request counts for its tag until its response; a run-end marker arms its tag,
-//   and dbf_sch_done pulses once for an armed tag whose count is zero. dbm_sv_idle: no job
-//   queued or in progress and every DBSV write answered (a restore waits for it).
-// Latency: a job is requested in the cycle after it reaches the job queue head; one beat per
-//   cycle while words are available and w_ready is high; the done event follows the last
-//   response by two cycles.
+//   Each write request counts for its tag until its response, its tag held in a 16-entry FIFO
+//   per client that the response pops; a request is offered only while that FIFO has room. A
+//   run-end marker arms its tag, and dbf_sch_done pulses once for an armed tag whose count is
+//   zero. dbm_sv_idle: no job queued or in progress and every DBSV write answered.
+// Latency: a job is requested in the cycle after it reaches the job queue head (while its tag
+//   FIFO has room); one beat per cycle while words are available and w_ready is high; the
+//   done event follows the last response by two cycles.
 // Handshakes: push sides are valid/ready (fv_fifo_sync); memory-port client streams as
 //   doc/interfaces.rst (request before data, valid and data held until ready).
 // Reset: rst_n resets the queues, the engine state, the counters and the armed flags.
@@ -248,6 +249,15 @@ module fv_dbf_mem #(
   );
 
   // ---------------------------------------------------------------- burst engine
+  wire                dbm_rt_valid;
+  wire [FV_TAG_W-1:0] dbm_rt_tag;
+  wire                dbm_st_valid;
+  wire [FV_TAG_W-1:0] dbm_st_tag;
+  wire                dbm_rt_in_ready;
+  wire                dbm_st_in_ready;
+  wire [         4:0] dbm_rt_level;
+  wire [         4:0] dbm_st_level;
+
   localparam [1:0] E_IDLE = 2'd0;
   localparam [1:0] E_AW = 2'd1;
   localparam [1:0] E_W = 2'd2;
@@ -263,7 +273,12 @@ module fv_dbf_mem #(
   wire dbm_jq_fin = dbm_jq_data[DBJ_FIN_LSB];
   wire [FV_TAG_W-1:0] dbm_jq_tag = dbm_jq_data[DBJ_TAG_LSB+:FV_TAG_W];
 
-  wire dbm_aw_valid = (dbm_st_q == E_AW);
+  // A request is offered only while its client's tag FIFO has room: that FIFO fills only
+  // through this client's own requests, so room cannot vanish while the request waits for
+  // aw_ready, and the memory port lets a client have more requests without a response (local
+  // bursts of an aborted frame behind late AXI responses) than the FIFO holds.
+  wire dbm_tag_room = dbm_sv ? dbm_st_in_ready : dbm_rt_in_ready;
+  wire dbm_aw_valid = (dbm_st_q == E_AW) && dbm_tag_room;
   wire dbm_aw_fire = dbm_aw_valid && (dbm_sv ? dbsv_mem_aw_ready : recw_mem_aw_ready);
   wire dbm_w_valid = (dbm_st_q == E_W) && dbm_wq_valid;
   wire dbm_w_fire = dbm_w_valid && (dbm_sv ? dbsv_mem_w_ready : recw_mem_w_ready);
@@ -336,15 +351,6 @@ module fv_dbf_mem #(
 
   // ---------------------------------------------------------------- responses per tag
   // tags of outstanding requests, per client in request order (responses return in order)
-  wire                dbm_rt_valid;
-  wire [FV_TAG_W-1:0] dbm_rt_tag;
-  wire                dbm_st_valid;
-  wire [FV_TAG_W-1:0] dbm_st_tag;
-  wire                dbm_rt_in_ready;
-  wire                dbm_st_in_ready;
-  wire [         4:0] dbm_rt_level;
-  wire [         4:0] dbm_st_level;
-
   fv_fifo_sync #(
     .WIDTH  (FV_TAG_W),
     .DEPTH  (16),
@@ -441,7 +447,7 @@ module fv_dbf_mem #(
 
   // response codes are reported to sch by mem; the engine only counts responses
   wire dbm_unused = &{1'b0, dbm_pf_in_ready, mem_recw_b_resp, mem_dbsv_b_resp, dbm_rt_valid,
-                      dbm_st_valid, dbm_rt_in_ready, dbm_st_in_ready, dbm_rt_level,
+                      dbm_st_valid, dbm_rt_level,
                       P_SR_X[0], P_SR_Y[0], B_SR_X[0], B_SR_Y[0], CFG_FME_EN[0]};
 
 endmodule
