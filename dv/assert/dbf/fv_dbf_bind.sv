@@ -1,5 +1,5 @@
 // fv_dbf_bind: binds the dbf checker to every fv_dbf instance (the boundary-strength inputs
-// through hierarchical references into its filter).
+// through hierarchical references into its filter, the tag FIFOs' room into its write engine).
 bind fv_dbf fv_dbf_chk #(
   .TDH_W   (FV_TDH_W),
   .MRQ_W   (FV_MRQ_W),
@@ -37,6 +37,7 @@ bind fv_dbf fv_dbf_chk #(
   .recw_w_strb     (recw_mem_w_strb),
   .recw_w_last     (recw_mem_w_last),
   .recw_b_valid    (mem_recw_b_valid),
+  .recw_tag_room   (u_mem.dbm_rt_in_ready),
   .dbsv_ar_valid   (dbsv_mem_ar_valid),
   .dbsv_ar_ready   (dbsv_mem_ar_ready),
   .dbsv_ar_data    (dbsv_mem_ar_data),
@@ -52,6 +53,7 @@ bind fv_dbf fv_dbf_chk #(
   .dbsv_w_strb     (dbsv_mem_w_strb),
   .dbsv_w_last     (dbsv_mem_w_last),
   .dbsv_b_valid    (mem_dbsv_b_valid),
+  .dbsv_tag_room   (u_mem.dbm_st_in_ready),
   .done_valid      (dbf_sch_done_valid),
   .done_tag        (dbf_sch_done_tag),
   .bs_step         (u_filt.dbk_iss && !u_filt.dbk_chr),

@@ -2,13 +2,14 @@
 // reads and releases), the RECW and DBSV memory-port client streams (request and beat
 // stability, beats after their request, beat count and last flag, responses only for
 // outstanding writes, read beats only for requested reads and only during a restore), the
-// write-queue and job-queue pushes (only with room), the filter start, the state range, the
-// run-done event (only for a tag whose run end has been taken) and the boundary strength of
-// every luma segment (the rule of doc/algorithms-coding.rst, Deblocking, written as a
-// comparison of picture sets: pictures used and number of MVs) (doc/interfaces.rst, Stage
-// handoff, Memory-port client interface, Abort, status and frame done; doc/dbf.rst). The bound
-// on a client's outstanding writes is the memory port's (its response order queue), asserted by
-// fv_mem_chk (doc/mem.rst).
+// write requests (only while the client's tag FIFO in fv_dbf_mem has room), the write-queue
+// and job-queue pushes (only with room), the filter start, the state range, the run-done
+// event (only for a tag whose run end has been taken) and the boundary strength of every luma
+// segment (the rule of doc/algorithms-coding.rst, Deblocking, written as a comparison of
+// picture sets: pictures used and number of MVs) (doc/interfaces.rst, Stage handoff,
+// Memory-port client interface, Abort, status and frame done; doc/dbf.rst). The bound on a
+// client's outstanding writes is the memory port's (its response order queue), asserted by
+// fv_mem_chk (doc/mem.rst), and the tag FIFO's depth, asserted here.
 module fv_dbf_chk #(
   parameter int TDH_W    = 8,    // FV_TDH_W
   parameter int MRQ_W    = 8,    // FV_MRQ_W
@@ -49,6 +50,7 @@ module fv_dbf_chk #(
   input logic [STRB_W-1:0] recw_w_strb,
   input logic              recw_w_last,
   input logic              recw_b_valid,
+  input logic              recw_tag_room,     // fv_dbf_mem: RECW tag FIFO has room
   // client DBSV
   input logic              dbsv_ar_valid,
   input logic              dbsv_ar_ready,
@@ -65,6 +67,7 @@ module fv_dbf_chk #(
   input logic [STRB_W-1:0] dbsv_w_strb,
   input logic              dbsv_w_last,
   input logic              dbsv_b_valid,
+  input logic              dbsv_tag_room,     // fv_dbf_mem: DBSV tag FIFO has room
   // run done
   input logic              done_valid,
   input logic [ TAG_W-1:0] done_tag,
@@ -250,6 +253,10 @@ module fv_dbf_chk #(
   assert property (recw_b_valid |-> (rec_out_q != '0));
   a_dbsv_b_out :
   assert property (dbsv_b_valid |-> (sv_out_q != '0));
+  // A write request only while its client's tag FIFO has room: the memory port does not bound
+  // a client's writes without a response by the FIFO's depth
+  a_tag_room :
+  assert property ((!recw_aw_valid || recw_tag_room) && (!dbsv_aw_valid || dbsv_tag_room));
 
   // Restore reads: read beats only for requested reads, accepted only during a restore;
   // requests only during a restore
