@@ -324,7 +324,7 @@ Weaknesses
   order-queue bound ORD_DEPTH + 1 is reached by RECW and STGW in
   ``fv_venc_enc_abort_recw_sensor`` (a copy with the bound lowered by one fails there); the
   request bound ORD_DEPTH + 3 is not reached by any test (dbf issues one burst at a time, peak
-  ORD_DEPTH + 2).
+  ORD_DEPTH + 2; at multi-camera its 16-entry tag FIFOs hold RECW and DBSV to 16).
 - Source fetch: the latencies of doc/src.rst and the look-ahead of four MBs are not checked by
   its unit test.
 - Rate control: a resumed run's requests (FRM0 = 0 under a new tag) are specified in
