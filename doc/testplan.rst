@@ -383,6 +383,18 @@ The hardest units have testbenches of their own; expected values come from the r
      - ``fv_dbf``, ``fv_dbf_sensor``
      - cmd
      - registered
+   * - Deblocking filter with withheld write responses: at most 16 RECW and 16 DBSV writes
+       without a response (each client's tag FIFO), one done event per run, with its tag, only
+       after every write of that tag has its response (counted per tag from the requests seen),
+       tiles and save records against the model
+     - requests and beats taken at once; RECW responses withheld for 2,000 to 8,000 cycles, DBSV
+       responses for 8,000 to 30,000 from a save on, then released in order; frames up to 16 MBs
+       wide, idc 0 mostly, runs split and interleaved: the saves of two runs and a resumed run's
+       restore behind withheld responses; reach: 16 writes without a response on each client,
+       of at least two tags (peaks printed)
+     - ``fv_dbf_late_b``, ``fv_dbf_late_b_sensor``
+     - cmd
+     - registered
    * - Generated constant tables equal their generators' output (CAVLC code tables, deblocking
        threshold tables)
      - coeff_token, total_zeros, run_before, coded_block_pattern; alpha', beta', tC0' for every

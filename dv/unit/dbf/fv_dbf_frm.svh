@@ -23,7 +23,7 @@ class fv_dbf_frm;
   longint    recc;
   longint    dbsv;
   fv_dbf_mbx coded     [$];  // coding order
-  fv_dbf_mbx grid      [8]                             [8];  // [mbx][mby]
+  fv_dbf_mbx grid      [16]                            [8];  // [mbx][mby]
   int        run_g0    [$];  // first group of each run
   int        row_qp    [8];
   int        runs_done;
@@ -119,7 +119,10 @@ class fv_dbf_frm;
     end
   endfunction
 
-  function void build(int id_i, int ch_i, bit perf);
+  // late: the frame shapes of the withheld-response mode (half of the frames 9 to 16 MBs wide,
+  // so that the saves of two runs hold more than 16 DBSV writes; idc 0 and runs split at a
+  // group boundary where the slice height allows it, mostly)
+  function void build(int id_i, int ch_i, bit perf, bit late);
     int total;
     int bmx                              [2];
     int bmy                              [2];
@@ -129,17 +132,20 @@ class fv_dbf_frm;
     int gy = $urandom_range(0, 8) - 4;
     int k;
     bit split                            [8];
+    bit cut;
     id = id_i;
     ch = ch_i;
     w = perf ? 8 : $urandom_range(0, 3) == 0 ? $urandom_range(1, 2) : $urandom_range(3, 6);
     h = perf ? 8 : $urandom_range(0, 2) == 0 ? $urandom_range(1, 4) : $urandom_range(5, 8);
+    if (late && $urandom_range(0, 1) != 0) w = $urandom_range(9, 16);
+    if (late && $urandom_range(0, 3) != 0) h = $urandom_range(5, 8);
     ft = $urandom_range(0, 2);
-    didc = $urandom_range(0, 2);
+    didc = late && $urandom_range(0, 3) != 0 ? 0 : $urandom_range(0, 2);
     alpha = $urandom_range(0, 1) == 0 ? 0 : $urandom_range(0, 12) - 6;
     beta = $urandom_range(0, 1) == 0 ? 0 : $urandom_range(0, 12) - 6;
     cqpo = $urandom_range(0, 3) == 0 ? ($urandom_range(0, 1) != 0 ? 12 : -12) :
       $urandom_range(0, 24) - 12;
-    slh = perf ? int'(FV_SLH_FRAME) : $urandom_range(0, 2);
+    slh = perf ? int'(FV_SLH_FRAME) : late ? $urandom_range(0, 4) / 2 : $urandom_range(0, 2);
     recy = 64'h30_0000_0000 + 64'(id % 64) * 64'h10_0000;
     recc = recy + 64'h8_0000;
     dbsv = recy + 64'hC_0000;
@@ -168,7 +174,9 @@ class fv_dbf_frm;
     run_g0.delete();
     run_g0.push_back(0);
     foreach (split[g]) split[g] = 0;
-    if (!perf && slh != int'(FV_SLH_FRAME) && groups() >= 2 && $urandom_range(0, 2) != 0) begin
+    cut = !perf && slh != int'(FV_SLH_FRAME) && groups() >= 2;
+    cut = cut && (late || $urandom_range(0, 2) != 0);
+    if (cut) begin
       k        = $urandom_range(1, groups() - 1);
       split[k] = 1;
       if (groups() >= 3 && $urandom_range(0, 1) != 0) split[$urandom_range(1, groups() - 1)] = 1;

@@ -3,11 +3,14 @@
 // another frame's rows pass through the filter between the runs of a preempted frame, or
 // follow each other (A0 A1 ... B0 B1 ...), so that a resumed run comes right behind the save
 // of the run before it. In perf mode
-// (throughput) every frame is one run of 8 x 8 MBs.
+// (throughput) every frame is one run of 8 x 8 MBs. In late mode (withheld write responses)
+// the frames take the shapes of that mode (fv_dbf_frm) and three pairs in four interleave, so
+// that two runs save before either resumes.
 class fv_dbf_gen;
   fv_dbf_run sched  [$];
   int        frames;
   bit        perf;
+  bit        late;
 
   local function void new_pair();
     fv_dbf_frm f                [2];
@@ -15,11 +18,11 @@ class fv_dbf_gen;
     int        left;
     for (int i = 0; i < n; i++) begin
       f[i] = new();
-      f[i].build(frames, frames % CFG_NUM_CH, perf);
+      f[i].build(frames, frames % CFG_NUM_CH, perf, late);
       f[i].run_model();
       frames++;
     end
-    if ($urandom_range(0, 1) == 0) begin
+    if (late ? $urandom_range(0, 3) != 0 : $urandom_range(0, 1) == 0) begin
       // Interleaved: A0 B0 A1 B1 ...
       for (int k = 0; k < 3; k++) begin
         for (int i = 0; i < n; i++) begin

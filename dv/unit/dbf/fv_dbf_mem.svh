@@ -6,26 +6,57 @@
 // low. It checks the request records (client, TAGV, beat alignment, no 4 KB crossing), that
 // beats follow their request with w_last exactly on the final one, and samples the run-done
 // events before the write responses of the same edge (a done event must not overtake them).
+// In late mode (withheld responses) write requests and beats are taken at once, and the write
+// responses of each client are withheld over stretches of thousands of cycles (RECW on a
+// timer; DBSV from the first save write after its previous stretch, so that the saves of two
+// runs fall into one stretch), then released in order, one per cycle. In every mode each write
+// request is counted until its response, per client: more than TAG_FIFO_DEPTH of them is an
+// error (doc/dbf.rst: the write engine offers a request only while its client's tag FIFO has
+// room), and the peak count and the most tags among them at once are kept for the reach check;
+// a restore read while a DBSV write has no response is an error (doc/dbf.rst, restore).
 class fv_dbf_mem;
+  localparam int TAG_FIFO_DEPTH = 16;  // entries per client, doc/dbf.rst (write engine)
+  localparam int REC_HOLD_MIN = 2000;  // cycles of a withheld RECW stretch
+  localparam int REC_HOLD_MAX = 8000;
+  localparam int REC_FLOW_MIN = 200;  // cycles between two RECW stretches
+  localparam int REC_FLOW_MAX = 3000;
+  localparam int SV_HOLD_MIN = 8000;  // cycles of a withheld DBSV stretch
+  localparam int SV_HOLD_MAX = 30000;
+  localparam int SV_FLOW_MIN = 500;  // cycles before the next DBSV stretch may begin
+  localparam int SV_FLOW_MAX = 5000;
   virtual fv_dbf_if vif;
-  fv_dbf_sb         sb;
-  bit               fast;
-  int               writes;
-  int               reads;
-  local longint     cycle;
+  fv_dbf_sb sb;
+  bit fast;
+  bit late;  // withheld write responses
+  int writes;
+  int reads;
+  // per write port (0 RECW, 1 DBSV), from the start: the most writes without a response at
+  // once, the most tags among them at once, the withheld stretches begun, the responses
+  // released at the end of a stretch
+  int peak_out[2];
+  int peak_tags[2];
+  int holds[2];
+  int released[2];
+  int late_restores;  // restore reads behind a withheld DBSV stretch
+  local longint cycle;
   // per write port (0 RECW, 1 DBSV): requests waiting for beats, responses due
-  local longint     wq_addr[2] [$];
-  local int         wq_len [2] [$];
-  local int         wq_tag [2] [$];
-  local int         w_beat [2];
-  local longint     rsp_due[2] [$];
-  local int         rsp_tag[2] [$];
-  local int         b_tag  [2];
+  local longint wq_addr[2][$];
+  local int wq_len[2][$];
+  local int wq_tag[2][$];
+  local int w_beat[2];
+  local longint rsp_due[2][$];
+  local int rsp_tag[2][$];
+  local int b_tag[2];
+  local int n_out[2];
+  local bit held[2];
+  local bit armed[2];  // DBSV: a stretch begins with the next save write
+  local longint ph_end[2];  // end of the current stretch or of the gap after it
+  local bit sv_rel;  // a DBSV stretch has ended since the last restore read
   // restore reads
-  local longint     rq_addr[$];
-  local int         rq_len [$];
-  local int         r_beat;
-  local bit         r_busy;
+  local longint rq_addr[$];
+  local int rq_len[$];
+  local int r_beat;
+  local bit r_busy;
 
   function new(virtual fv_dbf_if vif, fv_dbf_sb sb);
     this.vif = vif;
@@ -41,11 +72,16 @@ class fv_dbf_mem;
       rsp_tag[p].delete();
       w_beat[p] = 0;
       b_tag[p]  = -1;
+      n_out[p]  = 0;
+      held[p]   = 0;
+      armed[p]  = 0;
+      ph_end[p] = cycle;
     end
     rq_addr.delete();
     rq_len.delete();
     r_beat = 0;
     r_busy = 0;
+    sv_rel = 0;
   endfunction
 
   local function void request(int p, logic [FV_MRQ_W-1:0] r, bit rd);
@@ -65,6 +101,13 @@ class fv_dbf_mem;
     end
     if (r[FV_MRQ_TAGV_LSB] !== 1'b1) fv_ut_report::error($sformatf("dbf: %s without TAGV", id));
     if (rd) begin
+      // A restore reads only once every save write has its response (doc/dbf.rst)
+      if (n_out[1] != 0) begin
+        fv_ut_report::error($sformatf(
+                            "dbf: restore read with %0d DBSV writes without a response", n_out[1]));
+      end
+      if (sv_rel) late_restores++;
+      sv_rel = 0;
       sb.read_req(a, len, tag, int'(r[FV_MRQ_CH_LSB+:FV_MRQ_CH_W]));
       rq_addr.push_back(a);
       rq_len.push_back(len);
@@ -75,6 +118,60 @@ class fv_dbf_mem;
       wq_len[p].push_back(len);
       wq_tag[p].push_back(tag);
       writes++;
+      count_out(p, id);
+      if (late && armed[p]) begin
+        armed[p]  = 0;
+        held[p]   = 1;
+        ph_end[p] = cycle + longint'($urandom_range(SV_HOLD_MIN, SV_HOLD_MAX));
+        holds[p]++;
+      end
+    end
+  endfunction
+
+  // A write request taken: one more without a response on port p
+  local function void count_out(int p, string id);
+    bit seen[int];
+    n_out[p]++;
+    if (n_out[p] > TAG_FIFO_DEPTH) begin
+      fv_ut_report::error($sformatf(
+                          "dbf: %0d %s requests without a response, over its tag FIFO's %0d",
+                          n_out[p],
+                          id,
+                          TAG_FIFO_DEPTH
+                          ));
+    end
+    if (n_out[p] > peak_out[p]) peak_out[p] = n_out[p];
+    foreach (wq_tag[p][i]) seen[wq_tag[p][i]] = 1;
+    foreach (rsp_tag[p][i]) seen[rsp_tag[p][i]] = 1;
+    if (seen.num() > peak_tags[p]) peak_tags[p] = seen.num();
+  endfunction
+
+  // Late mode: the withheld stretches of port p (RECW on a timer; DBSV armed after its gap,
+  // begun by the next save write in request())
+  local function void phases(int p);
+    int gap;
+    if (!late) begin
+      held[p]  = 0;
+      armed[p] = 0;
+      return;
+    end
+    if (held[p] || armed[p] || cycle < ph_end[p]) begin
+      if (held[p] && cycle >= ph_end[p]) begin
+        held[p] = 0;
+        released[p] += rsp_tag[p].size();
+        if (p == 1 && rsp_tag[p].size() != 0) sv_rel = 1;
+        gap = p == 0 ? $urandom_range(REC_FLOW_MIN, REC_FLOW_MAX) :
+          $urandom_range(SV_FLOW_MIN, SV_FLOW_MAX);
+        ph_end[p] = cycle + longint'(gap);
+      end
+      return;
+    end
+    if (p == 0) begin
+      held[p]   = 1;
+      ph_end[p] = cycle + longint'($urandom_range(REC_HOLD_MIN, REC_HOLD_MAX));
+      holds[p]++;
+    end else begin
+      armed[p] = 1;
     end
   endfunction
 
@@ -163,8 +260,14 @@ class fv_dbf_mem;
       end
       // Done first: responses taken at this edge do not count for it
       if (vif.done_valid === 1'b1) sb.run_done(int'(vif.done_tag));
-      if (vif.recw_b_valid === 1'b1) sb.write_rsp(b_tag[0]);
-      if (vif.dbsv_b_valid === 1'b1) sb.write_rsp(b_tag[1]);
+      if (vif.recw_b_valid === 1'b1) begin
+        sb.write_rsp(b_tag[0]);
+        n_out[0]--;
+      end
+      if (vif.dbsv_b_valid === 1'b1) begin
+        sb.write_rsp(b_tag[1]);
+        n_out[1]--;
+      end
       if (vif.recw_aw_valid === 1'b1 && vif.recw_aw_ready === 1'b1) request(0, vif.recw_aw_data, 0);
       if (vif.dbsv_aw_valid === 1'b1 && vif.dbsv_aw_ready === 1'b1) request(1, vif.dbsv_aw_data, 0);
       if (vif.dbsv_ar_valid === 1'b1 && vif.dbsv_ar_ready === 1'b1) request(1, vif.dbsv_ar_data, 1);
@@ -174,11 +277,12 @@ class fv_dbf_mem;
       if (vif.dbsv_w_valid === 1'b1 && vif.dbsv_w_ready === 1'b1) begin
         beat(1, vif.dbsv_w_data, vif.dbsv_w_strb, vif.dbsv_w_last);
       end
-      // Write responses, in order per port
+      // Write responses, in order per port, none while withheld
       vif.recw_b_valid <= 1'b0;
       vif.dbsv_b_valid <= 1'b0;
       for (int p = 0; p < 2; p++) begin
-        if (rsp_due[p].size() > 0 && rsp_due[p][0] <= cycle) begin
+        phases(p);
+        if (!held[p] && rsp_due[p].size() > 0 && rsp_due[p][0] <= cycle) begin
           if (p == 0) vif.recw_b_valid <= 1'b1;
           else vif.dbsv_b_valid <= 1'b1;
           b_tag[p] = rsp_tag[p].pop_front();
@@ -206,11 +310,11 @@ class fv_dbf_mem;
           vif.dbsv_r_valid <= 1'b0;
         end
       end
-      vif.recw_aw_ready <= fast || 1'($urandom_range(0, 99) < 60);
-      vif.recw_w_ready  <= fast || 1'($urandom_range(0, 99) < 60);
+      vif.recw_aw_ready <= fast || late || 1'($urandom_range(0, 99) < 60);
+      vif.recw_w_ready  <= fast || late || 1'($urandom_range(0, 99) < 60);
       vif.dbsv_ar_ready <= fast || 1'($urandom_range(0, 99) < 60);
-      vif.dbsv_aw_ready <= fast || 1'($urandom_range(0, 99) < 60);
-      vif.dbsv_w_ready  <= fast || 1'($urandom_range(0, 99) < 60);
+      vif.dbsv_aw_ready <= fast || late || 1'($urandom_range(0, 99) < 60);
+      vif.dbsv_w_ready  <= fast || late || 1'($urandom_range(0, 99) < 60);
     end
   endtask
 endclass

@@ -23,7 +23,8 @@ class fv_dbf_sb;
   int corrupt_frame = -1;
   bit corrupt_restore;
   int n_frames;
-  int n_runs;
+  int n_started;  // runs registered
+  int n_runs;  // run-done events taken
   int n_saves;
   int n_restores;
   int n_mbs;
@@ -54,6 +55,7 @@ class fv_dbf_sb;
   endfunction
 
   function void run_start(fv_dbf_run r, int tag);
+    n_started++;
     r.tag           = tag;
     run_of_tag[tag] = r;
     pend_wr[tag]    = 0;

@@ -18,6 +18,16 @@
 // traffic; cycle watchdog. Then a throughput phase (no gaps, no back-pressure, one-cycle
 // responses, 8 x 8 frames): cycles per MB between header transfers, against the 200-cycle
 // stage budget of doc/architecture.rst.
+// +fv_phases=late_b replaces both phases with withheld write responses (fv_dbf_mem, late mode):
+// requests and beats taken at once, RECW and DBSV responses withheld over stretches of
+// thousands of cycles, then released in order; frames up to 16 MBs wide, mostly idc 0 with
+// their runs split and interleaved, so that preempted runs save and resumed runs restore while
+// responses are withheld. Besides the checks above (tiles, save records, restore reads, every
+// done event after the responses of all its tag's writes, counted per tag from the requests
+// seen) it checks that no client has more than 16 writes without a response, that every run
+// registered has exactly one done event, and that the withheld stretches reached 16 writes
+// without a response on RECW and on DBSV, with writes of two tags among them (the peaks are
+// printed).
 module fv_dbf_tb;
   import fv_ut_pkg::*;
   import fv_dbf_defs_pkg::*;
@@ -28,6 +38,8 @@ module fv_dbf_tb;
   localparam int PERF_MBS = 256;  // MBs of the throughput phase (four 8 x 8 frames)
   localparam int PERF_SKIP = 8;  // of which the first are not timed (pipeline fill)
   localparam int STAGE_BUDGET = 200;  // cycles per MB, doc/architecture.rst
+  localparam int LATE_MBS = 1500;  // MBs of the withheld-response mode
+  localparam int LATE_WATCHDOG = 6000000;  // cycles
 
   logic      clk;
   logic      rst_n;
@@ -117,9 +129,15 @@ module fv_dbf_tb;
     forever #1ns clk = ~clk;
   end
 
+  // Test mode (set at time 0 by the test below): the random and throughput phases, or
+  // withheld write responses
+  string phases = "";
+  bit    late;
+
   // Cycle watchdog
   initial begin
-    repeat (WATCHDOG) @(posedge clk);
+    #1ps;
+    repeat (late ? LATE_WATCHDOG : WATCHDOG) @(posedge clk);
     fv_ut_report::fail(
       $sformatf("watchdog expired: %0d MBs handed over, %0d runs done", src.sent, sb.n_runs));
   end
@@ -137,13 +155,18 @@ module fv_dbf_tb;
     longint dmax;
     int     bs_n  [5];
     int     same_n[3] [2];
+    void'($value$plusargs("fv_phases=%s", phases));
+    late = phases == "late_b";
     fv_ut_report::set_name("fv_dbf");
     $display("fv_dbf: configuration with a %0d-bit memory port, group skew %0d, rows in turn %0d",
              CFG_AXI_DATA_W, CFG_GROUP_SKEW, CFG_ROWS_IN_TURN);
+    if (phases != "" && !late) fv_ut_report::fail($sformatf("unknown +fv_phases=%s", phases));
     gen      = new();
     sb       = new();
-    src      = new(vif, gen, sb, MBS);
+    src      = new(vif, gen, sb, late ? LATE_MBS : MBS);
     mem      = new(vif, sb);
+    gen.late = late;
+    mem.late = late;
     vif.ftab = '0;
     // A real falling edge at the start, so the asynchronous reset acts on the random state
     rst_n    = 1'b1;
@@ -155,6 +178,7 @@ module fv_dbf_tb;
       src.run_src();
       mem.run();
     join_none
+    if (late) late_b();  // ends the test
     // Reset in the middle of traffic, asserted between clock edges
     while (src.sent < MBS / 3) @(posedge clk);
     repeat ($urandom_range(0, 150)) @(posedge clk);
@@ -236,4 +260,61 @@ module fv_dbf_tb;
     fv_ut_report::finish($sformatf(
                          "fv_dbf: %0d frames and %0d runs checked in all", sb.n_frames, sb.n_runs));
   end
+
+  // Withheld write responses: LATE_MBS MBs, then the responses at the usual latency for the
+  // drain; checks and figures of the mode
+  task automatic late_b();
+    longint cyc = 0;
+    while (src.sent < LATE_MBS || gen.sched.size() != 0) begin
+      @(posedge clk);
+      cyc++;
+    end
+    mem.late = 0;
+    for (int i = 0; i < 100000 && !sb.idle(); i++) @(posedge clk);
+    if (!sb.idle()) fv_ut_report::fail("runs still in flight after the drain");
+    $display("fv_dbf: %0d MBs handed over in %0d cycles with withheld responses", src.sent, cyc);
+    $display($sformatf({"fv_dbf: withheld responses: %0d / %0d stretches (RECW / DBSV), ",
+                        "%0d / %0d responses released at their ends; writes without a response ",
+                        "at most %0d / %0d (tag FIFO %0d), of at most %0d / %0d tags at once"},
+                         mem.holds[0], mem.holds[1], mem.released[0], mem.released[1],
+                         mem.peak_out[0], mem.peak_out[1], fv_dbf_mem::TAG_FIFO_DEPTH,
+                         mem.peak_tags[0], mem.peak_tags[1]));
+    $display($sformatf({"fv_dbf: %0d frames (idc 0/1/2: %0d %0d %0d), %0d runs registered, ",
+                        "%0d done events, %0d MBs, %0d tile bytes checked; %0d saves checked, ",
+                        "%0d restore reads (%0d resumed runs begun before the save was done, ",
+                        "%0d restores behind a withheld DBSV stretch)"}, sb.n_frames, sb.n_didc[0],
+                         sb.n_didc[1], sb.n_didc[2], sb.n_started, sb.n_runs, sb.n_mbs, sb.n_bytes,
+                         sb.n_saves, sb.n_restores, src.early_restores, mem.late_restores));
+    if (sb.n_runs != sb.n_started) begin
+      fv_ut_report::fail($sformatf("%0d done events for %0d runs", sb.n_runs, sb.n_started));
+    end
+    for (int p = 0; p < 2; p++) begin
+      if (mem.peak_out[p] < fv_dbf_mem::TAG_FIFO_DEPTH || mem.peak_tags[p] < 2) begin
+        fv_ut_report::fail($sformatf(
+                           "the withheld %s responses reached %0d writes of %0d tags, not %0d of 2",
+                           p == 0 ? "RECW" : "DBSV",
+                           mem.peak_out[p],
+                           mem.peak_tags[p],
+                           fv_dbf_mem::TAG_FIFO_DEPTH
+                           ));
+      end
+    end
+    if (sb.n_frames < 10 || sb.n_saves == 0 || sb.n_restores == 0 || sb.n_didc[0] == 0 ||
+        mem.late_restores == 0) begin
+      fv_ut_report::fail($sformatf(
+                         {
+                           "too little checked: %0d frames (%0d of idc 0), %0d saves, ",
+                           "%0d restore reads (%0d restores behind a withheld DBSV stretch)"
+                         },
+                         sb.n_frames,
+                         sb.n_didc[0],
+                         sb.n_saves,
+                         sb.n_restores,
+                         mem.late_restores
+                         ));
+    end
+    fv_ut_report::finish(
+      $sformatf(
+      "fv_dbf: %0d frames and %0d runs checked with withheld responses", sb.n_frames, sb.n_runs));
+  endtask
 endmodule
