@@ -101,6 +101,7 @@ dv/tests/fv_venc_enc_ref_i_test.sv
 dv/tests/fv_venc_enc_rc_test.sv
 dv/tests/fv_venc_enc_regul_test.sv
 dv/tests/fv_venc_enc_regwin_test.sv
+dv/tests/fv_venc_enc_regul_low_test.sv
 dv/tests/fv_venc_enc_soft_rst_test.sv
 dv/tests/fv_venc_enc_rt_start_test.sv
 dv/tests/fv_venc_enc_rt_start_p_test.sv

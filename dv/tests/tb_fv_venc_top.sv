@@ -12,8 +12,8 @@
 // environment package) it also runs the encoding tests: +fv_test=<ipp|src_nv12|src_i420|crop|
 // slice_row|slice_group|slice_frame|pan|axi_random|ring_wrap_ep|ring_full|dbf_idc|qp|ipb|
 // ipb_mix|dbf_pic|i16|perf|lat100|bus_error|abort|abort_recw|big_slice|stab_abort|
-// stab_bus_error|ref_i|rc|regul|regwin|axi_limits|soft_rst|rt_start|rt_start_p|grp_first|
-// held_abort|rt_held_ring>.
+// stab_bus_error|ref_i|rc|regul|regwin|regul_low|axi_limits|soft_rst|rt_start|rt_start_p|
+// grp_first|held_abort|rt_held_ring>.
 // For perf, three probes report to the test (fv_venc_enc_perf_test): each MB's coarse-search
 // entry (the src_ime_mb handshake inside fv_venc_pipe), nal's slice-done records (nal_sch_sdn,
 // ABT = 0) and the APB-domain event records that set CH_INT_STATUS.SLICE_DONE (at the next PCLK
@@ -30,7 +30,11 @@
 // (RUN_LAST), st_wait_rt, the CH_DESC_HEAD copies and, every cycle, whether a group's last MB is
 // held with d16_ok of its channel 0 and whether a best-effort P or B run is in the group wait of
 // a later group with d16_ok 0 (fv_sch_seq states Q_EMIT and Q_GWAIT); a tenth samples the
-// channel switch points (cg_switch) from the MB commands src takes. They observe the design and
+// channel switch points (cg_switch) from the MB commands src takes; an eleventh hands the
+// low-rate regulator test (regul_low), every core cycle, the channels with a request at the head
+// of a memory-port client's request queue (the skid head of each read client, the write request
+// head of each write client, requests that complete locally left out) and the channels whose
+// regulator gate (reg_ok_rd or reg_ok_wr of fv_mem_core) is open. They observe the design and
 // drive nothing.
 `timescale 1ns / 1ps
 
@@ -379,6 +383,40 @@ module tb_fv_venc_top;
                                int'(probe_mbc_data[FV_MBH_MBY_LSB+:FV_MBH_MBY_W]), vif.core_cycle);
   end
 
+  // Request heads and regulator gates of the memory port per channel (regul_low)
+  fv_venc_enc_regul_low_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) regul_low_test;
+  logic [CFG_NUM_CH-1:0] probe_req_wait;
+  wire [CFG_NUM_CH-1:0] probe_reg_ok;
+  assign probe_reg_ok = u_dut.u_venc.u_mem_port.u_core.reg_ok_rd |
+      u_dut.u_venc.u_mem_port.u_core.reg_ok_wr;
+
+  // A read client's skid head: the request it offers the read arbiter when allowed
+  `define TB_FV_VENC_TOP_RD_HEAD(CLI) \
+    if (u_dut.u_venc.u_mem_port.u_core.g_cli[CLI].g_rd.u_rd_cli.hd_valid && \
+        !u_dut.u_venc.u_mem_port.u_core.g_cli[CLI].g_rd.u_rd_cli.hd_drop) \
+      probe_req_wait[u_dut.u_venc.u_mem_port.u_core.g_cli[CLI].g_rd.u_rd_cli.hd_ch] = 1'b1;
+
+  always_comb begin
+    probe_req_wait = '0;
+    `TB_FV_VENC_TOP_RD_HEAD(FV_CLI_DESC)
+    `TB_FV_VENC_TOP_RD_HEAD(FV_CLI_SRC)
+    `TB_FV_VENC_TOP_RD_HEAD(FV_CLI_FILL)
+    `TB_FV_VENC_TOP_RD_HEAD(FV_CLI_CFETCH)
+    `TB_FV_VENC_TOP_RD_HEAD(FV_CLI_COLR)
+    `TB_FV_VENC_TOP_RD_HEAD(FV_CLI_DBSV)
+    `TB_FV_VENC_TOP_RD_HEAD(FV_CLI_STGR)
+    for (int k = 0; k < FV_NUM_CLI; k++) begin
+      if (u_dut.u_venc.u_mem_port.u_core.wh_valid[k] && !u_dut.u_venc.u_mem_port.u_core.wh_drop[k])
+        probe_req_wait[u_dut.u_venc.u_mem_port.u_core.wh_ch[k*FV_CH_W+:FV_CH_W]] = 1'b1;
+    end
+  end
+  `undef TB_FV_VENC_TOP_RD_HEAD
+
+  always @(posedge vif.core_clk) begin
+    if (regul_low_test != null)
+      regul_low_test.port_cycle(64'(probe_req_wait), 64'(probe_reg_ok), vif.core_cycle);
+  end
+
   always @(posedge vif.core_clk) begin
     if (enc_cur != null && probe_grp_take)
       enc_cur.grp_event(
@@ -542,6 +580,10 @@ module tb_fv_venc_top;
       "regwin": begin
         regwin_test = new(vif, axi, apb, cfg, name);
         enc_test    = regwin_test;
+      end
+      "regul_low": begin
+        regul_low_test = new(vif, axi, apb, cfg, name);
+        enc_test       = regul_low_test;
       end
       "soft_rst": begin
         soft_rst_test = new(vif, axi, apb, cfg, name);
