@@ -842,6 +842,16 @@ of cycles, cross-ID reordering and interleaving.
        ``fv_venc_enc_regwin_sensor`` (make test)
      - cmd
      - registered
+   * - Regulators at low CH_REG_RATE: the share of its budget that a channel with requests
+       always waiting moves, against the gain g of doc/mem.rst (regulators)
+     - one channel alone on an always-ready AXI memory, IDR and P frames back to back at
+       CH_REG_RATE 32, 64 (CH_REG_DEPTH 64 and 4,096) and 150 / 80 (multi-camera / sensor-node);
+       share over the span and over the cycles with a request waiting (at least g / r less 2
+       points, at most 105%), fullest 10,000-cycle window at most 105%, gated by the regulator
+       in most of the span; g / r, both shares and the fullest window printed
+     - ``fv_venc_enc_regul_low_multicam``, ``fv_venc_enc_regul_low_sensor`` (make test)
+     - top
+     - registered
 
 Sign-off checks (later)
 =======================
