@@ -825,6 +825,25 @@ of cycles, cross-ID reordering and interleaving.
        ``fv_venc_enc_rt_held_ring_s8_multicam``, ``fv_venc_enc_rt_held_ring_s8_sensor``
      - top
      - registered
+   * - Real-time frame start within 1,500 cycles of its doorbell while best-effort runs stopped
+       behind full bitstream rings hold frame tags (tag reserve), 100-cycle read latency
+     - best-effort 48-pixel-wide noise IDR frames at QP 10, quantum 1, one-row slices, 2,048-byte
+       rings, CH_BS_RD_PTR not moved (every row slice fits the ring, no two consecutive ones do:
+       from the model); case a: four channels with CH_STG_SLOT_CNT 4, 48x192; case b: two with
+       8, 48x192; sensor-node (two channels): one channel with 16, 48x256 (a) or 48x288 (b),
+       preempted group by group by real-time frames handed over at the first MB of each of its
+       runs (at most three); the measured real-time 32x32 IDR frame rung 6,000 cycles after the
+       best-effort channels' last source read, their rings read 30,000 cycles later: at the
+       doorbell at least FV_TAG_BE table entries valid for best-effort runs (CLS), of that many
+       channels or all, each channel BUSY and RING_STALL, no best-effort frame done (the case
+       reached); never more than FV_TAG_BE such entries; doorbell to T_START (src taking the
+       frame's first MB; the status areas' T_START agree) against 1,500 and before the ring
+       read, no best-effort group started in between, the real-time frame complete before the
+       ring read; every best-effort frame preempted, resumed after the ring read and bit-exact
+     - ``fv_venc_enc_rt_tag_multicam``, ``fv_venc_enc_rt_tag_sensor``,
+       ``fv_venc_enc_rt_tag_b_multicam``, ``fv_venc_enc_rt_tag_b_sensor``
+     - top
+     - registered
    * - Slice NAL unit in memory with its interrupt within 2,500 cycles of its last MB entering
        coarse search
      - per slice (from the src-to-ime handshake of the slice's last MB to the irq edge of its

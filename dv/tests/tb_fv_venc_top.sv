@@ -13,7 +13,7 @@
 // slice_row|slice_group|slice_frame|pan|axi_random|ring_wrap_ep|ring_full|dbf_idc|qp|ipb|
 // ipb_mix|dbf_pic|i16|perf|lat100|bus_error|abort|abort_recw|big_slice|stab_abort|
 // stab_bus_error|ref_i|rc|regul|regwin|axi_limits|soft_rst|rt_start|rt_start_p|grp_first|
-// held_abort|rt_held_ring>.
+// held_abort|rt_held_ring|rt_tag>.
 // For perf, three probes report to the test (fv_venc_enc_perf_test): each MB's coarse-search
 // entry (the src_ime_mb handshake inside fv_venc_pipe), nal's slice-done records (nal_sch_sdn,
 // ABT = 0) and the APB-domain event records that set CH_INT_STATUS.SLICE_DONE (at the next PCLK
@@ -30,8 +30,10 @@
 // (RUN_LAST), st_wait_rt, the CH_DESC_HEAD copies and, every cycle, whether a group's last MB is
 // held with d16_ok of its channel 0 and whether a best-effort P or B run is in the group wait of
 // a later group with d16_ok 0 (fv_sch_seq states Q_EMIT and Q_GWAIT); a tenth samples the
-// channel switch points (cg_switch) from the MB commands src takes. They observe the design and
-// drive nothing.
+// channel switch points (cg_switch) from the MB commands src takes; an eleventh hands the
+// tag-reserve test (rt_tag) every MB command taken by src and every change of the
+// frame-parameter table's valid entries of best-effort runs (sch_ftab_vld and CLS) with their
+// channels. They observe the design and drive nothing.
 `timescale 1ns / 1ps
 
 `ifdef FV_CFG_SENSOR
@@ -379,6 +381,33 @@ module tb_fv_venc_top;
                                int'(probe_mbc_data[FV_MBH_MBY_LSB+:FV_MBH_MBY_W]), vif.core_cycle);
   end
 
+  // MB commands and the frame-parameter table's best-effort entries for the tag-reserve test
+  fv_venc_enc_rt_tag_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) rt_tag_test;
+  logic [FV_TAG_N-1:0] probe_tag_be;
+  logic [FV_TAG_N-1:0] probe_tag_be_seen;
+  logic [(FV_TAG_N*8)-1:0] probe_tag_ch;
+
+  always_comb begin
+    for (int t = 0; t < FV_TAG_N; t++) begin
+      probe_tag_be[t] = u_dut.u_venc.sch_ftab_vld[t] &&
+          (u_dut.u_venc.sch_ftab[t*FV_FTB_W+FV_FTB_CLS_LSB+:FV_FTB_CLS_W] == FV_CLS_BE);
+      probe_tag_ch[t*8+:8] = 8'(u_dut.u_venc.sch_ftab[t*FV_FTB_W+FV_FTB_CH_LSB+:FV_FTB_CH_W]);
+    end
+  end
+
+  always @(posedge vif.core_clk) begin
+    if (rt_tag_test != null) begin
+      if (probe_mbc_take)
+        rt_tag_test.mb_dispatch(int'(probe_mbc_data[FV_MBH_CH_LSB+:FV_MBH_CH_W]),
+                                int'(probe_mbc_data[FV_MBH_FLG_LSB+:FV_MBH_FLG_W]),
+                                probe_mbc_data[FV_MBH_FLG_LSB+FV_MBF_FRM_FIRST],
+                                int'(probe_mbc_data[FV_MBH_MBY_LSB+:FV_MBH_MBY_W]), vif.core_cycle);
+      if (probe_tag_be != probe_tag_be_seen)
+        rt_tag_test.tag_change(int'(probe_tag_be), longint'(probe_tag_ch), vif.core_cycle);
+    end
+    probe_tag_be_seen <= probe_tag_be;
+  end
+
   always @(posedge vif.core_clk) begin
     if (enc_cur != null && probe_grp_take)
       enc_cur.grp_event(
@@ -568,6 +597,10 @@ module tb_fv_venc_top;
       "rt_held_ring": begin
         rt_held_test = new(vif, axi, apb, cfg, name);
         enc_test     = rt_held_test;
+      end
+      "rt_tag": begin
+        rt_tag_test = new(vif, axi, apb, cfg, name);
+        enc_test    = rt_tag_test;
       end
       default: found = 1'b0;
     endcase
