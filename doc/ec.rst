@@ -569,7 +569,9 @@ output register holding the beat until it is taken.
 Slice done and slice table
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-fv_nal_ring reports the slice after the write response of its last burst. fv_nal_stab then,
+fv_nal_ring reports the slice after the write response of its last burst; it counts its bursts
+without a response in 7 bits, enough for the ORD_DEPTH + 3 requests (at most 67) that the memory
+port lets one write client have (doc/interfaces.rst, response tracking). fv_nal_stab then,
 when the slice is not dropped and k < STAB_N, writes the 16-byte record at STAB + 16 k on BSW
 (one beat multi-camera, two beats sensor-node; all strobes; doc/formats.rst, slice table:
 RING_OFS = W at the slice start, LEN, MB = first_mb_in_slice and W_mb x rows, INFO = slice QP,

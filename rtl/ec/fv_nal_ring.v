@@ -117,7 +117,7 @@ module fv_nal_ring #(
   reg               rv;  // a read beat waits in the RAM output
   reg  [  BI_W-1:0] is_beat;  // index of the beat waiting in the RAM output
   reg               stall_q;  // stall already reported for this burst
-  reg  [       4:0] pend_n;  // bursts written, response outstanding
+  reg  [       6:0] pend_n;  // bursts written, response outstanding
 
   // RD_PTR of the slice's channel
   wire [ PTR_W-1:0] rd_arr                                                  [0:NUM_CH-1];
@@ -156,7 +156,7 @@ module fv_nal_ring #(
   wire burst_done;
   wire rd_en = is_aw && (rd_left != 6'd0) && (!rv || beat_take);
   wire [RW-1:0] rd_word;
-  wire sl_fin = sl_ended && (bk_any == 2'b00) && !is_aw && (pend_n == 5'd0) && !ring_sdn_valid;
+  wire sl_fin = sl_ended && (bk_any == 2'b00) && !is_aw && (pend_n == 7'd0) && !ring_sdn_valid;
 
   assign ring_aw_valid = is_aw && !aw_done;
   assign ring_w_valid  = is_aw && aw_done && rv;
@@ -311,10 +311,10 @@ module fv_nal_ring #(
     if (wait_sp && !stall_q) ring_stall_ch <= sl_ch;
   end
 
-  // Outstanding bursts (responses return in order)
+  // Outstanding bursts (responses return in order; at most ORD_DEPTH + 3 <= 67 of the port)
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pend_n <= 5'd0;
-    else pend_n <= pend_n + {4'd0, burst_done} - {4'd0, ring_b_valid};
+    if (!rst_n) pend_n <= 7'd0;
+    else pend_n <= pend_n + {6'd0, burst_done} - {6'd0, ring_b_valid};
   end
 
   // Slice done
