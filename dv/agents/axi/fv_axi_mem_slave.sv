@@ -4,10 +4,12 @@
 // most one R beat and one B response. A read is answered after a random latency from its AR
 // handshake with data read from the store at that handshake; a write is applied to the store when
 // its last W beat and its AW have both arrived (W beats may come before their AW), and its B
-// follows after a random latency. Responses of different IDs leave in any order and read beats
-// of different IDs interleave (cfg.reorder, cfg.interleave); bursts of one ID always keep their
-// order. A burst touching an error window, or drawn at the configured rate, is answered with
-// SLVERR or DECERR and leaves the store untouched (reads return zero data).
+// follows after a random latency, drawn from the bounds of the configuration's write latency
+// override when that covers the burst's ID and the cycle in which the write is applied.
+// Responses of different IDs leave in any order and read beats of different IDs interleave
+// (cfg.reorder, cfg.interleave); bursts of one ID always keep their order. A burst touching an
+// error window, or drawn at the configured rate, is answered with SLVERR or DECERR and leaves
+// the store untouched (reads return zero data).
 // Checks on the master, reported through fv_chk_log (rules mem_*): INCR bursts only (others are
 // answered with SLVERR), AxSIZE equal to the bus width (else SLVERR), no 4 KB crossing, WLAST on
 // the last beat and only there, no strobe below the start address, outstanding limits, no X on
@@ -181,6 +183,13 @@ class fv_axi_mem_slave #(
     return $urandom_range(cfg.rd_lat_max, cfg.rd_lat_min);
   endfunction
 
+  // Latency of a write burst applied in this cycle.
+  function int unsigned wr_latency(fv_axi_txn t);
+    if (cfg.wr_override_at(t.id, cycle))
+      return $urandom_range(cfg.wr_ovr_lat_max, cfg.wr_ovr_lat_min);
+    return latency(1'b1);
+  endfunction
+
   function void check_known();
     if ($isunknown({vif.awvalid, vif.wvalid, vif.arvalid, vif.rready, vif.bready}))
       violation("mem_x", "X or Z on AWVALID, WVALID, ARVALID, RREADY or BREADY");
@@ -325,7 +334,7 @@ class fv_axi_mem_slave #(
       end
     end
     t.resp.push_back(resp);
-    t.ready_cycle = cycle + longint'(latency(1'b1));
+    t.ready_cycle = cycle + longint'(wr_latency(t));
     b_pend.push_back(t);
     n_wr++;
   endfunction
