@@ -672,6 +672,21 @@ expected values come from sw/regs/fv_venc_regs.csv.
      - ``fv_venc_enc_abort_recw_sensor``
      - top
      - registered
+   * - Abort with late reconstruction-write responses (two real-time channels, one-group frames,
+       128x64 multi-camera, 64x64 sensor-node): from b's 90th to 98th of 112 RECW bursts the
+       RECW writes are answered 6,000 to 9,000 AXI cycles late, CH_ABORT of b 400 to 800 core
+       cycles later, a's P frame waiting behind b's frame; ``_early``: every RECW write 1,500 to
+       4,000 AXI cycles late, CH_ABORT at b's first to eighth RECW burst; the default latency
+       again 30,000 core cycles after the abort
+     - at dbf's RECW client port at most 16 requests without a response (its tag FIFO), peak
+       printed; reached: 16 while mem's port is ready (multi-camera), above CFG_MAX_WR_OUT
+       (sensor-node); some of b's RECW bursts completed locally; FSTAT ABORTED without
+       FRAME_ERR, ABORT_DONE and CH_ABORT 0 within 100,000 core cycles of the latency's return;
+       a's P frames, b's IDR and P frames bit-exact; no bound-checker assertion
+     - ``fv_venc_enc_abort_late_b_multicam``, ``fv_venc_enc_abort_late_b_early_multicam``,
+       ``fv_venc_enc_abort_late_b_sensor``
+     - top
+     - registered
    * - A slice larger than its bitstream ring (512 bytes, one-row slices of 48x32 noise at QP 0)
        ended by CH_ABORT while another channel waits behind it, WR_PTR = RD_PTR not 0
      - BUSY and RING_STALL before the abort; ABORT_DONE within the T_AD bound of the abort

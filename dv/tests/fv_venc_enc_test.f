@@ -95,6 +95,7 @@ dv/tests/fv_venc_enc_ring_full_test.sv
 dv/tests/fv_venc_enc_bus_error_test.sv
 dv/tests/fv_venc_enc_abort_test.sv
 dv/tests/fv_venc_enc_abort_recw_test.sv
+dv/tests/fv_venc_enc_abort_late_b_test.sv
 dv/tests/fv_venc_enc_big_slice_test.sv
 dv/tests/fv_venc_enc_stab_race_test.sv
 dv/tests/fv_venc_enc_ref_i_test.sv

@@ -13,7 +13,7 @@
 // slice_row|slice_group|slice_frame|pan|axi_random|ring_wrap_ep|ring_full|dbf_idc|qp|ipb|
 // ipb_mix|dbf_pic|i16|perf|lat100|bus_error|abort|abort_recw|big_slice|stab_abort|
 // stab_bus_error|ref_i|rc|regul|regwin|axi_limits|soft_rst|rt_start|rt_start_p|grp_first|
-// held_abort|rt_held_ring>.
+// held_abort|rt_held_ring|abort_late_b>.
 // For perf, three probes report to the test (fv_venc_enc_perf_test): each MB's coarse-search
 // entry (the src_ime_mb handshake inside fv_venc_pipe), nal's slice-done records (nal_sch_sdn,
 // ABT = 0) and the APB-domain event records that set CH_INT_STATUS.SLICE_DONE (at the next PCLK
@@ -30,8 +30,10 @@
 // (RUN_LAST), st_wait_rt, the CH_DESC_HEAD copies and, every cycle, whether a group's last MB is
 // held with d16_ok of its channel 0 and whether a best-effort P or B run is in the group wait of
 // a later group with d16_ok 0 (fv_sch_seq states Q_EMIT and Q_GWAIT); a tenth samples the
-// channel switch points (cg_switch) from the MB commands src takes. They observe the design and
-// drive nothing.
+// channel switch points (cg_switch) from the MB commands src takes; an eleventh hands the test of
+// late reconstruction-write responses after an abort (fv_venc_enc_abort_late_b_test), every core
+// cycle, the request handshake, write response and mem's ready of dbf's RECW client port. They
+// observe the design and drive nothing.
 `timescale 1ns / 1ps
 
 `ifdef FV_CFG_SENSOR
@@ -259,6 +261,16 @@ module tb_fv_venc_top;
   always @(posedge vif.core_clk) begin
     if (enc_cur != null && (probe_recw_req || probe_recw_rsp))
       enc_cur.recw_event(probe_recw_req, probe_recw_rsp);
+  end
+
+  // dbf's RECW client port every core cycle for the late write-response abort test
+  fv_venc_enc_abort_late_b_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) late_b_test;
+  wire probe_recw_ready;
+  assign probe_recw_ready = u_dut.u_venc.u_pipe.recw_mem_aw_ready;
+
+  always @(posedge vif.core_clk) begin
+    if (late_b_test != null)
+      late_b_test.recw_cycle(probe_recw_req, probe_recw_rsp, probe_recw_ready);
   end
 
   assign probe_abort = u_dut.u_venc.sch_abort;
@@ -518,6 +530,10 @@ module tb_fv_venc_top;
         fv_venc_enc_abort_recw_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) recw_test;
         recw_test = new(vif, axi, apb, cfg, name);
         enc_test  = recw_test;
+      end
+      "abort_late_b": begin
+        late_b_test = new(vif, axi, apb, cfg, name);
+        enc_test    = late_b_test;
       end
       "big_slice": begin
         big_test = new(vif, axi, apb, cfg, name);
