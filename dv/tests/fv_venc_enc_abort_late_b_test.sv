@@ -2,27 +2,28 @@
 // reconstruction writes late, so that the aborted frame's later RECW bursts complete locally
 // behind AXI bursts whose responses are thousands of cycles away and the memory port would let
 // dbf's RECW client hold more requests without a response than its tag FIFO has entries
-// (doc/testplan.rst, abort sequence: fv_venc_enc_abort_late_b_*; doc/dbf.rst, write requests;
-// doc/interfaces.rst, response tracking; doc/mem.rst, write responses and checkers).
+// (doc/testplan.rst, abort sequence: fv_venc_enc_abort_late_b_*; doc/dbf.rst, parameters and
+// ports; doc/interfaces.rst, memory-port client interface, response tracking; doc/mem.rst, write
+// responses and checkers).
 // Channels a (0) and b (1, fv_venc_enc_fault_chan), both real-time, one-group frames of 128x64
 // (multi-camera) or 64x64 (sensor-node), one-row slices, fixed QP, default AXI latencies. a
 // codes an IDR frame of testsrc2; then b an IDR frame of smptebars with noise, and at b's first
-// source read on AXI a's P frame is rung behind it. When b's frame has issued 90 to 98 / 112 of
-// its RECW bursts on AXI (ID FV_CLI_RECW inside its REC buffers; 2 W H + 2 W (H - 1) bursts per
-// frame, doc/dbf.rst, transactions of one MB) the memory model answers RECW writes 6,000 to
-// 9,000 AXI cycles late (its write latency override), and 400 to 800 core cycles later CH_ABORT
-// of b is written. With +late_b_early every RECW write from the start is 1,500 to 4,000 AXI
-// cycles late and CH_ABORT is written at b's first to eighth RECW burst on AXI. The override
-// ends 30,000 core cycles after the CH_ABORT write. Then b's IDR and P frames (after CH_CTRL.EN)
-// and a's second P frame. Checks: b's frame ABORTED without FRAME_ERR, some of its RECW bursts
-// completed locally; ABORT_DONE with CH_ABORT.ABORT 0 within 100,000 core cycles of the
-// override's end (else the run stops there with both channels' state); the other frames
-// bit-exact with the model and decoded by ffmpeg; no bound-checker assertion (it fails the run)
-// and no protocol violation. A probe of dbf's RECW client port (request handshakes, write
-// responses and mem's ready, each core cycle) prints the peak of requests without a response:
-// it must never exceed the tag FIFO's 16 entries, and the case must be reached: multi-camera, 16
-// without a response while mem's RECW port is ready (mem would take one more); sensor-node, a
-// peak above CFG_MAX_WR_OUT.
+// source read on AXI a's P frame is rung behind it. When b's frame has issued 90 to 98 of its
+// 112 RECW bursts on AXI (ID FV_CLI_RECW inside its REC buffers; 2 W H + 2 W (H - 1) bursts per
+// frame, doc/dbf.rst, transactions of one MB; the same share of 56 at sensor-node; a's first
+// frame must show that count) the memory model answers RECW writes 6,000 to 9,000 AXI cycles
+// late (its write latency override), and 400 to 800 core cycles later CH_ABORT of b is written.
+// With +late_b_early every RECW write from the start is 1,500 to 4,000 AXI cycles late and
+// CH_ABORT is written at b's first to eighth RECW burst on AXI. The override ends 30,000 core
+// cycles after the CH_ABORT write. Then b's IDR and P frames (after CH_CTRL.EN) and a's second P
+// frame. Checks: b's frame ABORTED without FRAME_ERR, some of its RECW bursts completed locally;
+// ABORT_DONE with CH_ABORT.ABORT 0 within 100,000 core cycles of the override's end (else the
+// run stops there with both channels' state); the other frames bit-exact with the model and
+// decoded by ffmpeg; no bound-checker assertion (it fails the run) and no protocol violation.
+// A probe of dbf's RECW client port (request handshakes, write responses and mem's ready, each
+// core cycle) prints the peak of requests without a response: it must never exceed the tag
+// FIFO's 16 entries, and the case must be reached: multi-camera, 16 without a response while
+// mem's RECW port is ready (mem would take one more); sensor-node, a peak above CFG_MAX_WR_OUT.
 class fv_venc_enc_abort_late_b_test #(
   int DATA_W     = 128,
   int ADDR_W     = 40,
@@ -35,7 +36,7 @@ class fv_venc_enc_abort_late_b_test #(
   typedef fv_env_pkg::fv_env_addr_t addr_t;
 
   localparam int NumFrames = 3;  // per channel
-  localparam int TagFifoDepth = 16;  // dbf's RECW tag FIFO (doc/dbf.rst, write requests)
+  localparam int TagFifoDepth = 16;  // dbf's RECW tag FIFO (doc/dbf.rst, parameters and ports)
   localparam longint AbortBound = 100000;  // core cycles from the override's end to ABORT_DONE
   localparam int unsigned RestoreDelay = 30000;  // core cycles from the CH_ABORT write to the end
   localparam int I = fv_env_pkg::FV_DSC_TYPE_I;
@@ -289,9 +290,9 @@ class fv_venc_enc_abort_late_b_test #(
                ));
     end else begin
       done_at = abort_core_cycle + cb.drain_cycles[0];
-      $display("%s: ABORT_DONE serviced %0d core cycles after the CH_ABORT write, %0d %s", name,
-               cb.drain_cycles[0], done_at - restore_core_cycle,
-               "after the RECW latency returned to the default");
+      $display("%s: ABORT_DONE serviced %0d core cycles after the CH_ABORT write; %s %0d", name,
+               cb.drain_cycles[0], "the RECW latency returned to the default after",
+               restore_core_cycle - abort_core_cycle);
       if (restore_core_cycle == 0 || done_at > restore_core_cycle + AbortBound)
         env.fail($sformatf(
                  "ABORT_DONE %0d core cycles after the RECW latency returned, bound %0d",
