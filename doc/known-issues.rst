@@ -246,6 +246,23 @@ Weaknesses
   reach its quantum (then the run ends there); with a large quantum a best-effort channel whose
   ring software does not read delays the other best-effort channels that long
   (``fv_venc_enc_held_abort_*`` checks exactly this with quantum 255).
+- sched: best-effort runs hold at most two of the four frame tags (doc/sched.rst, tag reserve).
+  Two best-effort runs whose rings software leaves full therefore stop every other best-effort
+  channel until one of those rings is read (``fv_venc_enc_rt_tag_multicam``: channels 2 and 3
+  start only after the rings of channels 0 and 1 are read), and while an older best-effort run
+  still holds its tag a running best-effort run continues past its quantum, because the frame
+  that waits for it does not count as waiting (doc/sched.rst, waiting frames). The throughput cost
+  with rings that software reads in time has not been measured on its own (``make perf`` runs one
+  channel at a time).
+- sched: a real-time frame never waits for a tag held by a best-effort run, but it still waits for
+  tags held by real-time runs, without bound when their own rings stay full.
+- sched: while a best-effort choice is held back by the tag reserve the start engine pre-checks
+  other descriptors, so a real-time frame that the arbiter does not offer yet may start one
+  pre-check (about 14 cycles) later.
+- ``fv_venc_enc_rt_tag_sensor`` and ``_b_sensor``: sensor-node has two channels, so these run one
+  best-effort channel with CH_STG_SLOT_CNT 16 preempted group by group (the issue's second case)
+  rather than four or two best-effort channels; with the tag reserve both stop after two runs and
+  differ only in frame height.
 - sched: a continuing best-effort run holds its group's last MB until the belt offset of the
   group is final, so that MB enters the pipeline later than before by the wait (0 at
   multi-camera in every top-level run, up to a few hundred cycles at sensor-node, where d16
@@ -325,6 +342,12 @@ Weaknesses
   ``fv_venc_enc_abort_recw_sensor`` (a copy with the bound lowered by one fails there); the
   request bound ORD_DEPTH + 3 is not reached by any test (dbf issues one burst at a time, peak
   ORD_DEPTH + 2; at multi-camera its 16-entry tag FIFOs hold RECW and DBSV to 16).
+- Late write responses (``fv_venc_enc_abort_late_b_*``, ``fv_dbf_late_b*``): the top-level test
+  bounds ABORT_DONE only by 100,000 cycles after the latency returns to normal (it came before the
+  latency returned in every run); it exercises the RECW tag FIFO only, not DBSV (no preemption or
+  save in its input), and its sensor-node line cannot reach the 16-entry limit (the memory port
+  allows 7 there). The deblocking unit test reaches 16 on RECW and DBSV with at most two tags
+  outstanding at once, not three or four.
 - Source fetch: the latencies of doc/src.rst and the look-ahead of four MBs are not checked by
   its unit test.
 - Rate control: a resumed run's requests (FRM0 = 0 under a new tag) are specified in
@@ -396,6 +419,19 @@ one-row slices, multi-camera):
   ``fv_venc_enc_perf_b_lat100_multicam`` 247.1 (P 262.8, B 276.4), I worst 5,068;
   ``fv_venc_enc_rt_start_perf_multicam`` worst 321; ``fv_venc_enc_regul_perf_multicam``
   100.31%, 101.12%, 101.83%, 101.82%; ``fv_venc_enc_perf_sensor`` 441.2 (no sensor-node target).
+- Regulators at low ``CH_REG_RATE`` (``fv_venc_enc_regul_low_multicam`` and ``_sensor``, make
+  test; one channel alone, ideal memory, IDR and P frames of 32x32): the requirement's 5% below
+  the byte budget is missed below the rates where the gain g of doc/mem.rst reaches 0.95 r
+  (CH_REG_RATE 150 multi-camera, 80 sensor-node). Share of the budget over the span of the
+  channel's requests: multi-camera 59.55% at 32 and 82.49% at 64 (g / r 59.38% and 82.81%),
+  sensor-node 81.35% and 92.97% (81.25% and 93.75%); at 150 / 80 92.52% and 94.44%, a request
+  waiting in 91.60% and 96.72% of the span (the frames leave gaps), 101.01% and 97.65% over the
+  cycles with a request waiting. Fullest 10,000-cycle window 84.48% to 103.68% (at most 105%,
+  met). A burst of the maximum length is 41% / 20% of the budget at rate 32, so a regulator of
+  whole bursts cannot keep every window at most 5% above the budget and the sustained share
+  within 5% below it; splitting the bursts of low-rate channels is not built. The share over the
+  cycles with a request waiting reads above g / r, because a debt is partly paid in cycles
+  without a request, so its 105% check is weaker than the window check.
 - At a 100-cycle read latency (100 AXI cycles from the AR transfer to its first R beat, no
   back-pressure), ``fv_venc_enc_lat100_multicam`` (make test; 512x64, 32 x 4 MBs, one-row
   slices, panning texture, IDR, P, B; steady state from the luma tile writes of the middle half

@@ -125,6 +125,7 @@ each row:
 | Real-time start, doorbell to first MB dispatch, while the best-effort channel's bitstream ring stays full (target 1,500) | 170 (multi-camera), 186 (sensor-node) | 100-cycle | `make test` (`fv_venc_enc_rt_held_ring_*`) |
 | Regulators, fullest 10,000-cycle window of four channels against the byte budget (target within 5%) | 100.31%, 101.12%, 101.83%, 101.82% (CH_REG_RATE 176, 224, 288, 352) | ideal | `make perf` (`fv_venc_enc_regul_perf_multicam`) |
 | Regulators, noisy frames, every 10,000-cycle window (target at most 105%) | fullest 104.26%, 103.31%, 97.99%, 87.85% | ideal | `make test` (`fv_venc_enc_regwin_multicam`) |
+| Regulators, sustained share of the byte budget of one channel with requests waiting, CH_REG_RATE 32 and 64 (target within 5%) | multi-camera 59.6% and 82.5%, sensor-node 81.4% and 93.0%: missed. The gain (doc/mem.rst) is within 5% from CH_REG_RATE 150 (multi-camera) and 80 (sensor-node); there the share over the test's span is 92.5% and 94.4%, a request waiting in 91.6% and 96.7% of it. Fullest 10,000-cycle window at most 103.7% | ideal | `make test` (`fv_venc_enc_regul_low_multicam`, `_sensor`) |
 | Memory port, R and W beats per AXI cycle without backpressure | 1.0000 and 1.0000 | unit bench | `make test` (`fv_mem_128`) |
 | Coarse search, cycles per MB, P / B (budget 200) | 111 / 178 (multi-camera), 36 / 62 (sensor-node) | unit bench | `make test` (`fv_ime_multicam`, `fv_ime_sensor`) |
 | Transform and reconstruction, cycles per MB (budget 200) | 109.0 | unit bench | `make test` (`fv_tq_mb`) |
@@ -133,9 +134,7 @@ each row:
 | `.ci/run` wall time on a clean clone, two cores / six cores (`taskset`) | 1,451 s on eight cores beside a `make perf` run (lint 96, test 965 with 196 passed, 0 failed and 7 known failures, elab 110, coverage 2, formal 2, mutants 276); earlier trees: 3,323 s on two cores, 1,245 s on six | | `.ci/run` |
 | Timing of the multi-camera configuration assembled from its unit netlists, syn/fv_venc.sdc | setup at the slow corner: core +40.1, AXI +1,397.6, APB +6,029.2 ps; hold at the fast corner: core -22.0, AXI -5.8, APB -1.5 ps, missed (registers into RAM macros and input ports, before the layout flow's hold repair); no path between two domains outside the crossing cells | | `make synth` (complete bottom-up run, fv_sch_cmd synthesized again after its last change, `doc/known-issues.rst`) |
 
-Below CH_REG_RATE 299 (multi-camera) or 150 (sensor-node) a regulator gains slightly less than
-the programmed rate (170 instead of 176 at 176, doc/mem.rst), so that a maximal burst fits in the
-5% over any window; CH_REG_RATE 1 to 31 are refused.
+CH_REG_RATE 1 to 31 are refused (PSLVERR).
 
 ### Synthesis (ASAP7, multi-camera, `make synth`)
 
