@@ -17,7 +17,9 @@ its ring, and between a slice's last ring write and its slice-table record), sof
 mode, the real-time start latency with four loaded best-effort channels, and the preemption of
 best-effort IDR, P and B frames by real-time ones and their resumption, bit-exact
 (`fv_venc_enc_rt_start_q2_multicam`, `fv_venc_enc_rt_start_p_*`), also while the best-effort
-channel's bitstream ring stays full (`fv_venc_enc_rt_held_ring_*`).
+channel's bitstream ring stays full (`fv_venc_enc_rt_held_ring_*`) and while best-effort runs
+stopped behind full rings hold frame tags (`fv_venc_enc_rt_tag_*`), and an abort while the
+reconstruction writes' responses come thousands of cycles late (`fv_venc_enc_abort_late_b_*`).
 
 ## Block diagram
 
