@@ -341,13 +341,21 @@ The hardest units have testbenches of their own; expected values come from the r
        overflow, frame ordering, status registers, interrupt records; phase held: a best-effort
        run whose next group's staging slots (full ring) or belt offset (late motion reports) do
        not come ends at the group or holds its last MB, and a real-time frame rung then starts
-       within the bound of doc/sched.rst (real-time start latency) before they come
+       within the bound of doc/sched.rst (real-time start latency) before they come; tag
+       reserve: at most FV_TAG_BE valid table entries of best-effort runs in every cycle, a tag
+       valid while its run's done reports are due, the quantum rule counting a waiting
+       best-effort frame only while a best-effort tag is free; phase tags: best-effort runs
+       whose RLAST slice reports the nal model holds (full rings) keep their tags, real-time
+       frames rung then start within the bound, every frame completes once the reports come
      - short last groups, one-MB-wide, one-row, widest and tallest frames; slices of a row, a
        group, the frame, the default; d16 -6 to +6; every FSTAT code; deadlines across the
        signed wrap; quanta 1 to 3; a failing descriptor during a best-effort run; a dropped
        fetched descriptor; CH_STG_SLOT_CNT 4, 5 and 8 with the slot frees held; a P frame with
-       its motion reports held
-     - ``fv_sch_cmd_multicam``, ``fv_sch_cmd_sensor``
+       its motion reports held; four best-effort channels (sensor-node: one, resumed at every
+       group) holding tags behind held reports, a run that goes on past its quantum as no
+       best-effort tag is free, three real-time frames in a row
+     - ``fv_sch_cmd_multicam``, ``fv_sch_cmd_sensor``; ``fv_sch_cmd_tags_multicam``,
+       ``fv_sch_cmd_tags_sensor`` (phase tags alone)
      - sv
      - registered
    * - Command processor testbench self-test: a wrong row QP, wrong-sign motion reports, a

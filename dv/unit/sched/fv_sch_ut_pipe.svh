@@ -9,7 +9,11 @@
 // interrupt record stream is taken with random ready. Error injections (overflow, ring stall)
 // come from the test. A held channel (hold_pack: its bitstream ring full) gets no slot frees and
 // no published slices until release_pack; a channel with held motion (hold_mot: d16 not final)
-// gets no motion reports, and its runs no nbr done reports, until release_mot.
+// gets no motion reports, and its runs no nbr done reports, until release_mot. A channel with
+// held run ends (hold_rlast: its ring full when a best-effort run's last slice is to be written)
+// gets no slice report from the RLAST report of a best-effort run on, in order, until
+// release_rlast; its slot frees go on, so that its frame stays ready to resume. While a run's
+// done reports are outstanding its tag must be valid in the frame-parameter table.
 class fv_sch_ut_pipe;
   typedef struct {
     longint due;
@@ -48,6 +52,7 @@ class fv_sch_ut_pipe;
   local bit sdn_on;
   local int rl_cnt[FV_TAG_N];
   local int pend[FV_TAG_N];  // done reports still to send for the tag's run
+  local bit pend_bad[FV_TAG_N];  // the tag was seen free while they were due (reported once)
   local fv_sch_ut_frame run_fr[FV_TAG_N];
   local int row_stg[FV_TAG_N][int];
   local bit row_free[FV_TAG_N][int];
@@ -62,12 +67,17 @@ class fv_sch_ut_pipe;
   local ev_t mot_held[$];
   local fv_sch_ut_frame mot_held_fr[$];
   local ev_t nbr_held[$];
+  local bit rl_hold[];  // per channel: RLAST reports of best-effort runs held
+  local bit rl_on[];  // per channel: a report is held, the later ones follow it
+  local ev_t rl_held[$];
 
   function new(virtual fv_sch_ut_if vif, fv_sch_ut_sb sb, fv_sch_ut_chan chans[]);
     this.vif   = vif;
     this.sb    = sb;
     this.chans = chans;
     nal_wptr   = new[chans.size()];
+    rl_hold    = new[chans.size()];
+    rl_on      = new[chans.size()];
     foreach (rdy_pct[s]) rdy_pct[s] = 70;
     grp_rdy_pct  = 60;
     rq_rdy_pct   = 60;
@@ -130,6 +140,29 @@ class fv_sch_ut_pipe;
     nbr_held.delete();
   endfunction
 
+  // Channel ch's ring is full whenever a best-effort run's last slice is to be published: that
+  // RLAST report and the channel's later slice reports are kept back, in order
+  function void hold_rlast(int ch);
+    rl_hold[ch] = 1'b1;
+  endfunction
+
+  function int rlast_held();
+    return rl_held.size();
+  endfunction
+
+  // Software has read the rings: the kept-back slice reports go out in order from cycle cyc
+  function void release_rlast(longint cyc);
+    foreach (rl_hold[i]) begin
+      rl_hold[i] = 1'b0;
+      rl_on[i]   = 1'b0;
+    end
+    for (int i = rl_held.size() - 1; i >= 0; i--) begin
+      rl_held[i].due = cyc;
+      sdn_q.push_front(rl_held[i]);
+    end
+    rl_held.delete();
+  endfunction
+
   function void ring_reset(int ch);
     nal_wptr[ch] = 0;
   endfunction
@@ -139,7 +172,8 @@ class fv_sch_ut_pipe;
     return mot_q.size() == 0 && free_q.size() == 0 && dbf_q.size() == 0 && nbr_q.size() == 0 &&
         qp_q.size() == 0 && fill_q.size() == 0 && sdn_q.size() == 0 && !qp_on && !sdn_on &&
         ovf_q.size() == 0 && stall_q.size() == 0 && free_held.size() == 0 &&
-        sdn_held.size() == 0 && mot_held.size() == 0 && nbr_held.size() == 0;
+        sdn_held.size() == 0 && mot_held.size() == 0 && nbr_held.size() == 0 &&
+        rl_held.size() == 0;
   endfunction
 
   function void ovf(int tag, longint cyc);
@@ -205,8 +239,9 @@ class fv_sch_ut_pipe;
       if (flg[FV_MBF_RUN_FIRST]) begin
         row_stg[tag].delete();
         row_free[tag].delete();
-        run_fr[tag] = fr;
-        pend[tag]   = 3;
+        run_fr[tag]   = fr;
+        pend[tag]     = 3;
+        pend_bad[tag] = 1'b0;
       end
       if (!row_stg[tag].exists(y)) begin
         row_stg[tag][y]  = fv_sch_ut_sb::mfld(m, FV_MBH_STG_LSB, FV_MBH_STG_W);
@@ -263,6 +298,15 @@ class fv_sch_ut_pipe;
 
   function void step(longint cyc);
     ev_t e;
+    // A tag is not retired before its run's three done reports (doc/sched.rst, retirement)
+    foreach (pend[t]) begin
+      if (pend[t] > 0 && vif.ftab_vld[t] !== 1'b1 && !pend_bad[t]) begin
+        pend_bad[t] = 1'b1;
+        fv_sch_ut_log::error(
+          $sformatf("frame tag %0d not valid while %0d done reports of its run are due", t, pend[t]
+          ));
+      end
+    end
     // MB command streams
     for (int s = 0; s < 3; s++) begin
       if (vif.mbc_valid[s] === 1'b1 && vif.mbc_ready[s] === 1'b1) took(s, vif.mbc_data[s], cyc);
@@ -374,6 +418,11 @@ class fv_sch_ut_pipe;
       e = sdn_q.pop_front();
       if (e.a == pack_hold_ch) begin
         sdn_held.push_back(e);
+        continue;
+      end
+      if (rl_hold[e.a] && (rl_on[e.a] || (e.c && chans[e.a].cls == FV_CLS_BE))) begin
+        rl_on[e.a] = 1'b1;
+        rl_held.push_back(e);
         continue;
       end
       abt = vif.sch_abort[e.b] === 1'b1;

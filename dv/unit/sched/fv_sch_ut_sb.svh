@@ -9,8 +9,14 @@
 // byte count, slices, ring index, times, ring end), the frame ordering rule, sch_abort only on
 // tags of frames with an error cause, the settled core-domain registers (TAIL, LAST_STATUS,
 // LAST_DESC, BUSY, NEED_IDR, DESC_EMPTY, CH_BS_WR_PTR, CH_REF_BYTES, CH_DL_MISS, error capture),
-// the timer period and the interrupt cause records.
+// the timer period and the interrupt cause records. Tag reserve (doc/sched.rst): the
+// valid table entries of best-effort runs (CLS 0) are counted every cycle and may never exceed
+// FV_TAG_BE; the count's history gives, for the issue window of each best-effort group's last MB,
+// whether a best-effort tag was free in some or in every cycle of it (the quantum rule's
+// condition, checked by the tests).
 class fv_sch_ut_sb;
+  typedef longint cyc_q_t[$];
+
   virtual fv_sch_ut_if vif;
   fv_sch_ut_chan       chans         [];
   longint              cyc;
@@ -39,6 +45,17 @@ class fv_sch_ut_sb;
   // Settling of the core-domain registers
   longint              last_change   [];
   fv_sch_ut_frame      tag_fr        [FV_TAG_N];  // frame of each tag's latest run (src)
+  // Tag reserve: best-effort table entries valid (now, the most seen, each change), the cycles
+  // at which each stream took each MB, and per best-effort run and group end (key: run index *
+  // 256 + groups of the run) whether a best-effort tag was free in some or every cycle of the
+  // window in which the group's last MB was issued
+  int                  be_tags_now;
+  int                  be_tags_max;
+  longint              be_chg_cyc    [$       ];
+  int                  be_chg_cnt    [$       ];
+  cyc_q_t              take_cyc      [3       ];
+  bit                  dec_any[int];
+  bit                  dec_all[int];
   // Status write in progress
   longint              st_addr;
   int                  st_ch;
@@ -239,6 +256,7 @@ class fv_sch_ut_sb;
         (1 << FV_MBF_GRP_LAST) | (1 << FV_MBF_SLC_LAST);
     k_out = -1;
     mbs[s]++;
+    take_cyc[s].push_back(cyc);
     tag = mfld(m, FV_MBH_TAG_LSB, FV_MBH_TAG_W);
     ch  = mfld(m, FV_MBH_CH_LSB, FV_MBH_CH_W);
     flg = mfld(m, FV_MBH_FLG_LSB, FV_MBH_FLG_W);
@@ -345,6 +363,7 @@ class fv_sch_ut_sb;
         fr.first_src_tick = vif.stat_tick;
       end
       if (e.flg[FV_MBF_GRP_FIRST]) run_groups[$]++;
+      if (fr.cls == FV_CLS_BE && e.flg[FV_MBF_GRP_LAST] && k != fr.n - 1) grp_end_window();
     end
     if (flg[FV_MBF_RUN_LAST]) begin
       in_run[s] = 1'b0;
@@ -354,6 +373,69 @@ class fv_sch_ut_sb;
     end
     k_out = k;
     return fr;
+  endfunction
+
+  // ---- Tag reserve ---------------------------------------------------------------------------
+  // Whether fewer than FV_TAG_BE best-effort entries were valid in some (any) and in every (all)
+  // cycle from lo to hi
+  function void be_free_in(longint lo, longint hi, output bit any, output bit all);
+    any = 1'b0;
+    all = 1'b1;
+    for (int i = be_chg_cyc.size() - 1; i >= -1; i--) begin
+      longint c0;
+      longint c1;
+      int     n;
+      c0 = (i < 0) ? 0 : be_chg_cyc[i];
+      c1 = (i == be_chg_cyc.size() - 1) ? hi + 1 : be_chg_cyc[i+1];
+      n  = (i < 0) ? 0 : be_chg_cnt[i];
+      if (c1 <= lo) break;
+      if (c0 > hi) continue;
+      if (n < FV_TAG_BE) any = 1'b1;
+      else all = 1'b0;
+    end
+  endfunction
+
+  // The last MB of a best-effort group (not the frame's last) taken by src now. The sequencer
+  // decides on the run's end when it issues the MB into its header register, and again in every
+  // cycle it holds it there (doc/sched.rst, run end); the issue follows the push of the MB
+  // before it, which needs room in all three five-header FIFOs, so it comes after every stream
+  // has taken the MB seven before it (one more than the FIFOs' depth, for the output register's
+  // handover), and before src takes the MB. Four cycles more at the start cover the registered
+  // count (st_be_tag_ok) and the sampling here.
+  local function void grp_end_window();
+    longint lo;
+    int     idx;
+    int     key;
+    bit     any;
+    bit     all;
+    idx = mbs[0] - 1 - 7;
+    lo  = 0;
+    for (int q = 0; q < 3; q++) begin
+      if (idx >= 0 && idx < take_cyc[q].size() && take_cyc[q][idx] > lo) lo = take_cyc[q][idx];
+    end
+    be_free_in(lo - 4, cyc, any, all);
+    key          = (run_ch.size() - 1) * 256 + run_groups[$];
+    dec_any[key] = any;
+    dec_all[key] = all;
+  endfunction
+
+  // Best-effort table entries valid in this cycle: at most FV_TAG_BE (doc/sched.rst, tag reserve)
+  local function void be_tags_step();
+    int n;
+    n = 0;
+    for (int t = 0; t < FV_TAG_N; t++) begin
+      if (vif.ftab_vld[t] === 1'b1 && ftab_fld(t, FV_FTB_CLS_LSB, FV_FTB_CLS_W) == FV_CLS_BE) n++;
+    end
+    if (n == be_tags_now) return;
+    if (n > FV_TAG_BE && be_tags_now <= FV_TAG_BE) begin
+      fv_sch_ut_log::error(
+        $sformatf(
+        "%0d valid table entries belong to best-effort runs, FV_TAG_BE is %0d", n, FV_TAG_BE));
+    end
+    be_tags_now = n;
+    if (n > be_tags_max) be_tags_max = n;
+    be_chg_cyc.push_back(cyc);
+    be_chg_cnt.push_back(n);
   endfunction
 
   // ---- Group-start events ------------------------------------------------------------------
@@ -716,6 +798,7 @@ class fv_sch_ut_sb;
       last_tick     = t;
       last_tick_cyc = cyc;
     end
+    be_tags_step();
     // sch_abort only for tags of frames with an error cause
     for (int t = 0; t < FV_TAG_N; t++) begin
       if (vif.sch_abort[t] === 1'b1 && vif.ftab_vld[t] !== 1'b1) begin

@@ -15,7 +15,8 @@
 //           near 2^31 ticks ahead (signed difference; multi-camera: five channels).
 //  wrr:     best-effort frames share the sequencer by weighted round-robin (quantum in groups;
 //           a channel with four staging slots ends its turn at each group, as its next group
-//           needs every slot).
+//           needs every slot; another frame waits for the quantum rule only while a best-effort
+//           tag is free).
 //  preempt: a failing real-time descriptor does not preempt; a real-time frame preempts a
 //           best-effort frame at its next group boundary; the best-effort frame resumes at the
 //           next group; CH_STATUS.PREEMPTED meanwhile.
@@ -30,6 +31,10 @@
 //           real-time frame starts within rt_bound() cycles of its doorbell (as it does with
 //           no best-effort frame) and completes before the release; then the best-effort frame
 //           resumes and completes its groups in the runs that the slot rule gives.
+//  tags:    best-effort runs keep their tags (RLAST slice reports held): a best-effort frame
+//           does not wait for the quantum rule while no best-effort tag is free, no more than
+//           FV_TAG_BE best-effort tags are ever valid, real-time frames rung then start within
+//           rt_bound() cycles, and every frame completes once the reports come (phase_tags).
 class fv_sch_ut_test;
   fv_sch_ut_env env;
   int           done_phases;
@@ -340,8 +345,7 @@ class fv_sch_ut_test;
     int     rem   [int];
     int     r0;
     int     cur;
-    int     exp_ch[$];
-    int     exp_g [$];
+    int     qwin  [$];
     int     got_ch[$];
     int     got_g [$];
     longint t_rel;
@@ -370,34 +374,105 @@ class fv_sch_ut_test;
       got_ch.push_back(env.sb.run_ch[i]);
       got_g.push_back(env.sb.run_groups[i]);
     end
-    // Reference: round-robin over the waiting frames from the first choice; a turn ends at the
-    // quantum when another frame waits, at the frame's end, or at a group whose next group needs
-    // every staging slot of the channel (CH_STG_SLOT_CNT - 1 below its rows: doc/sched.rst, run
-    // end), after which the frame resumes in its next turn
+    // Reference: round-robin over the waiting frames from the first choice. A turn ends at the
+    // frame's end or at a group whose next group needs every staging slot of the channel
+    // (CH_STG_SLOT_CNT - 1 below its rows: doc/sched.rst, run end), after which the frame resumes
+    // in its next turn; and at a group end once its groups reach the quantum while another frame
+    // waits, which a best-effort frame does only while a best-effort tag is free (doc/sched.rst,
+    // waiting frames, tag reserve): from the scoreboard's window of the group's last MB, the turn
+    // must end there when a tag was free in every cycle of it and may not when in none.
     if (got_ch.size() > 0) begin
+      int i;
+      i   = 0;
       cur = got_ch[0];
       while (rem.num() > 0) begin
         int n;
         int qi;
-        foreach (chs[i]) if (chs[i] == cur) qi = q[i];
-        for (n = 1; n < rem[cur]; n++) begin
-          if (rem.num() > 1 && n == qi) break;
-          if (fv_sch_ut_geom::grp_rows(16, 4 - rem[cur] + n) > env.chans[cur].stg_cnt - 1) break;
+        int key;
+        bit end_ok;
+        if (i >= got_ch.size() || got_ch[i] != cur) begin
+          fv_sch_ut_log::error($sformatf(
+                               "wrr: run %0d of channel %0d, expected channel %0d (runs %p groups %p)",
+                               i,
+                               (i < got_ch.size()) ? got_ch[i] : -1,
+                               cur,
+                               got_ch,
+                               got_g
+                               ));
+          break;
         end
-        exp_ch.push_back(cur);
-        exp_g.push_back(n);
+        foreach (chs[j]) if (chs[j] == cur) qi = q[j];
+        n = got_g[i];
+        if (n < 1 || n > rem[cur]) begin
+          fv_sch_ut_log::error(
+            $sformatf("wrr: run %0d of channel %0d has %0d groups, %0d left", i, cur, n, rem[cur]));
+          break;
+        end
+        for (int j = 1; j <= n; j++) begin
+          bit slot_end;
+          bit quantum;
+          if (j == rem[cur]) break;
+          key      = (r0 + i) * 256 + j;
+          slot_end = fv_sch_ut_geom::grp_rows(16, 4 - rem[cur] + j) > env.chans[cur].stg_cnt - 1;
+          quantum  = rem.num() > 1 && j >= qi;
+          if (!env.sb.dec_any.exists(key)) begin
+            fv_sch_ut_log::error($sformatf("wrr: run %0d, no window for group end %0d", i, j));
+            continue;
+          end
+          if (j < n && slot_end) begin
+            fv_sch_ut_log::error($sformatf(
+                                 "wrr: run %0d of channel %0d continued past group %0d %s",
+                                 i,
+                                 cur,
+                                 j,
+                                 "whose next group needs every slot"
+                                 ));
+          end
+          if (j < n && quantum && env.sb.dec_all[key]) begin
+            fv_sch_ut_log::error($sformatf(
+                                 "wrr: run %0d of channel %0d continued past its quantum at %s %0d",
+                                 i,
+                                 cur,
+                                 "group end (a best-effort tag free and a frame waiting)",
+                                 j
+                                 ));
+          end
+          end_ok = slot_end || (quantum && env.sb.dec_any[key]);
+          if (j == n && !end_ok) begin
+            fv_sch_ut_log::error($sformatf(
+                                 "wrr: run %0d of channel %0d ended at group end %0d %s (%s %0d)",
+                                 i,
+                                 cur,
+                                 j,
+                                 "without a reason",
+                                 quantum ? "no best-effort tag free; quantum" : "quantum",
+                                 qi
+                                 ));
+          end
+          if (quantum) qwin.push_back(env.sb.dec_all[key] ? 2 : env.sb.dec_any[key]);
+        end
         rem[cur] -= n;
+        i++;
         if (rem[cur] == 0) rem.delete(cur);
         if (rem.num() == 0) break;
         do cur = (cur + 1) % CFG_NUM_CH; while (!rem.exists(cur));
       end
-    end
-    if (got_ch != exp_ch || got_g != exp_g) begin
-      fv_sch_ut_log::error(
-        $sformatf("wrr: runs %p groups %p, expected %p groups %p", got_ch, got_g, exp_ch, exp_g));
+      if (i != got_ch.size()) begin
+        fv_sch_ut_log::error($sformatf(
+                             "wrr: %0d runs, the frames' groups end at run %0d (runs %p %s %p)",
+                             got_ch.size(),
+                             i,
+                             got_ch,
+                             "groups",
+                             got_g
+                             ));
+      end
+    end else begin
+      fv_sch_ut_log::error("wrr: no run");
     end
     done_phases++;
-    $display("[%0t] phase wrr: runs %p groups %p", $time, got_ch, got_g);
+    $display("[%0t] phase wrr: runs %p groups %p; quantum ends with a best-effort tag %s %p", $time,
+             got_ch, got_g, "free in none (0), some (1) or every (2) cycle of the window", qwin);
   endtask
 
   task phase_preempt();
@@ -929,6 +1004,202 @@ class fv_sch_ut_test;
     done_phases++;
   endtask
 
+  // Waits until src has taken no MB for q cycles in a row (at most lim cycles)
+  local task wait_src_quiet(int q, int lim);
+    int n;
+    int calm;
+    n    = env.sb.mbs[0];
+    calm = 0;
+    for (int i = 0; i < lim && calm < q; i++) begin
+      env.clocks(1);
+      if (env.sb.mbs[0] != n) calm = 0;
+      else calm++;
+      n = env.sb.mbs[0];
+    end
+  endtask
+
+  // The runs from run index r0 on, as channel and groups
+  local function string runs_from(int r0);
+    int c[$];
+    int g[$];
+    for (int i = r0; i < env.sb.run_ch.size(); i++) begin
+      c.push_back(env.sb.run_ch[i]);
+      g.push_back(env.sb.run_groups[i]);
+    end
+    return $sformatf("runs %p groups %p", c, g);
+  endfunction
+
+  // Phase tags (doc/sched.rst, tag reserve, waiting frames): the nal model holds the RLAST slice
+  // report of every best-effort run of the loaded channels (their rings full), so that each of
+  // those runs keeps its tag; their slot frees go on, so that their frames stay ready to resume.
+  //  (i)   multi-camera: channel 0's one-group frame holds one best-effort tag; channels 1 and 2
+  //        (16 slots, quantum 1) then get a four-group frame each: as the run in progress and
+  //        channel 0 hold both best-effort tags, the other frame does not wait for the quantum
+  //        rule, so each frame is coded in one run (a tag free in no cycle of any of its group
+  //        ends' windows);
+  //  (ii)  more best-effort frames (multi-camera: channels 3 to 5, four slots, three groups;
+  //        sensor-node: channel 1, four slots, four groups, resumed at every group) until no run
+  //        starts: exactly FV_TAG_BE best-effort tags are then held, by as many runs;
+  //  (iii) three real-time frames rung one after another on channel r, each once the one before
+  //        has completed: each starts within rt_bound() of its doorbell (no best-effort group is
+  //        in progress) and completes while the reports are held, and no best-effort run starts;
+  //  (iv)  the reports released: every frame completes OK.
+  // At most FV_TAG_BE best-effort tags are valid in any cycle (scoreboard).
+  task phase_tags();
+    int            r;
+    int            be    [$];
+    int            r0;
+    int            r1;
+    int            bound;
+    int            lat;
+    int            ri;
+    int            lats  [$];
+    int            cr;
+    int            held0;
+    fv_sch_ut_desc dl    [$];
+    fv_sch_ut_desc d;
+    string         runs;
+    bound = rt_bound();
+    r     = (CFG_NUM_CH >= 8) ? 7 : 0;
+    env.setup(r, FV_CLS_RT, 8, 4, FV_SLH_GROUP, 4, 1'b0);
+    if (CFG_NUM_CH >= 8) begin
+      int     x;
+      int     n0;
+      int     n1;
+      int     n2;
+      longint t_rel;
+      // (i) Channel 0's one-group frame keeps its tag
+      env.setup(0, FV_CLS_BE, 8, 4, FV_SLH_ROW, 1, 1'b0);
+      env.pipe.hold_rlast(0);
+      d = ok(FV_FTYPE_I, 1'b1, 6, 4, FV_SLH_ROW);
+      dl.push_back(d);
+      env.push(0, d);
+      env.ring(0);
+      for (int i = 0; i < 20000 && env.pipe.rlast_held() == 0; i++) env.clocks(1);
+      if (env.pipe.rlast_held() == 0) fv_ut_report::fail("tags: channel 0's run did not end");
+      r0    = env.sb.run_ch.size();
+      t_rel = env.cyc + 400;
+      n0    = env.chans[0].codes.size();
+      n1    = env.chans[1].codes.size();
+      n2    = env.chans[2].codes.size();
+      for (int ch = 1; ch <= 2; ch++) begin
+        env.setup(ch, FV_CLS_BE, 8, 16, FV_SLH_ROW, 1, 1'b0);
+        d = ok(FV_FTYPE_I, 1'b1, 6, 16, FV_SLH_ROW);
+        dl.push_back(d);
+        env.push(ch, d);
+        env.mem.hold[d.addr] = t_rel;
+      end
+      env.ring(1);
+      env.ring(2);
+      for (int i = 0; i < 100000 && env.chans[1].codes.size() <= n1; i++) env.clocks(1);
+      for (int i = 0; i < 100000 && env.chans[2].codes.size() <= n2; i++) env.clocks(1);
+      env.clocks(200);
+      x    = (env.sb.run_ch.size() > r0) ? env.sb.run_ch[r0] : 1;
+      runs = runs_from(r0);
+      if (env.sb.run_ch.size() != r0 + 2 || env.sb.run_groups[r0] != 4 ||
+          env.sb.run_ch[r0+1] != 3 - x || env.sb.run_groups[r0+1] != 4) begin
+        fv_sch_ut_log::error(
+          $sformatf(
+          "tags (i): %s, expected each of channels 1 and 2 in one run of %s", runs, "four groups"));
+      end else begin
+        for (int j = 1; j < 4; j++) begin
+          if (env.sb.dec_any[r0*256+j]) begin
+            fv_sch_ut_log::error(
+              $sformatf("tags (i): a best-effort tag free at channel %0d's group end %0d", x, j));
+          end
+        end
+      end
+      if (env.chans[0].cur == null || env.chans[0].codes.size() != n0) begin
+        fv_sch_ut_log::error(
+          "tags (i): channel 0's frame completed while its RLAST report is held");
+      end
+      $display("[%0t] phase tags (i): %s, best-effort tags %0d", $time, runs_from(r0),
+               env.sb.be_tags_now);
+    end
+    // (ii) Load until no best-effort run starts
+    held0 = env.sb.be_tags_now;
+    r1    = env.sb.run_ch.size();
+    if (CFG_NUM_CH >= 8) be = '{3, 4, 5};
+    else be = '{1};
+    foreach (be[i]) begin
+      env.setup(be[i], FV_CLS_BE, 8, 4, FV_SLH_ROW, 1, 1'b0);
+      env.pipe.hold_rlast(be[i]);
+      d = ok(FV_FTYPE_I, 1'b1, 6, (CFG_NUM_CH >= 8) ? 12 : 16, FV_SLH_ROW);
+      dl.push_back(d);
+      env.push(be[i], d);
+    end
+    foreach (be[i]) env.ring(be[i]);
+    env.clocks(500);
+    wait_src_quiet(3000, 100000);
+    runs = runs_from(r1);
+    if (env.sb.run_ch.size() - r1 != FV_TAG_BE - held0 || env.sb.be_tags_now != FV_TAG_BE ||
+        env.sb.in_run[0]) begin
+      fv_sch_ut_log::error($sformatf(
+                           "tags (ii): %s after %0d held, %0d best-effort tags valid, %s %0d",
+                           runs,
+                           held0,
+                           env.sb.be_tags_now,
+                           "expected runs up to FV_TAG_BE =",
+                           FV_TAG_BE
+                           ));
+    end
+    $display("[%0t] phase tags (ii): %s, best-effort tags held %0d (at most %0d so far)", $time,
+             runs_from(r1), env.sb.be_tags_now, env.sb.be_tags_max);
+    // (iii) Real-time frames while the best-effort tags are held
+    for (int k = 0; k < 3; k++) begin
+      r0 = env.sb.run_ch.size();
+      cr = env.chans[r].codes.size();
+      held_rt_ring(r, 5000, lat, ri);
+      lats.push_back(lat);
+      if (lat < 0 || lat > bound) begin
+        fv_sch_ut_log::error($sformatf(
+                             "tags (iii): real-time frame %0d started %0d cycles after %s %0d",
+                             k,
+                             lat,
+                             "its doorbell (-1: not within 5,000), bound",
+                             bound
+                             ));
+      end
+      for (int i = 0; i < 20000 && env.chans[r].codes.size() <= cr; i++) env.clocks(1);
+      env.clocks(300);
+      runs = runs_from(r0);
+      if (env.chans[r].codes.size() != cr + 1 || env.chans[r].codes[$] != FV_ST_OK) begin
+        fv_sch_ut_log::error($sformatf("tags (iii): real-time frame %0d did not complete OK", k));
+      end
+      if (env.sb.run_ch.size() != r0 + ((lat < 0) ? 0 : 1) || env.sb.be_tags_now != FV_TAG_BE) begin
+        fv_sch_ut_log::error($sformatf(
+                             "tags (iii): %s around real-time frame %0d, %0d best-effort tags",
+                             runs,
+                             k,
+                             env.sb.be_tags_now
+                             ));
+      end
+      $display(
+        "[%0t] phase tags (iii): real-time frame %0d started %0d cycles after %s %0d), %s %0d",
+        $time, k, lat, "its doorbell (bound", bound, "best-effort tags held", env.sb.be_tags_now);
+      if (lat < 0) break;
+    end
+    // (iv) Release: every frame completes
+    r0 = env.sb.run_ch.size();
+    env.pipe.release_rlast(env.cyc);
+    env.wait_idle("tags", 400000);
+    foreach (dl[i]) begin
+      fv_sch_ut_chan c;
+      bit            found;
+      c     = env.chans[dl[i].ch];
+      found = 1'b0;
+      foreach (c.done_seq[j])
+      if (c.done_seq[j] == dl[i].seq && c.codes[j] == FV_ST_OK) found = 1'b1;
+      if (!found) fv_sch_ut_log::error($sformatf("tags (iv): %s did not complete OK", dl[i].str()));
+    end
+    done_phases++;
+    runs = "";
+    foreach (lats[i]) runs = {runs, (i == 0) ? "" : ", ", $sformatf("%0d", lats[i])};
+    $display("[%0t] phase tags: real-time starts %s cycles after the doorbells (bound %0d), %s %0d",
+             $time, runs, bound, "best-effort tags valid at most", env.sb.be_tags_max);
+    $display("[%0t] phase tags (iv): %s after the release", $time, runs_from(r0));
+  endtask
+
   // +fv_phases=<names> runs only the phases named (comma-separated); all by default
   local function bit want(string name);
     string list;
@@ -945,6 +1216,7 @@ class fv_sch_ut_test;
     if (want("preempt")) phase_preempt();
     if (want("abort")) phase_abort();
     if (want("held")) phase_held();
+    if (want("tags")) phase_tags();
     check_ordering();
   endtask
 endclass
