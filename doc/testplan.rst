@@ -568,6 +568,15 @@ its output must equal the reconstruction read back from memory.
        ``fv_venc_enc_rt_held_ring_s8_multicam``, ``fv_venc_enc_rt_held_ring_s8_sensor``
      - top
      - registered
+   * - Preemption, group by group, of a best-effort channel with 16 staging slots whose
+       bitstream ring stays full (race)
+     - its runs end at the real-time doorbells and each resumption takes a new tag, until the
+       tag reserve holds it (FV_TAG_BE best-effort tags, RING_STALL and PREEMPTED at a later
+       doorbell); resumed after the ring read (DBF_IDC 0) and bit-exact; the real-time start row
+       below gives the checks
+     - ``fv_venc_enc_rt_tag_s16_multicam``, ``fv_venc_enc_rt_tag_s16_sensor``
+     - top
+     - registered
    * - Group switch with old-segment reads in flight (race)
      - new-group fills while leases of the old group are held
      - ``fv_venc_group_switch_multicam``
@@ -831,6 +840,22 @@ of cycles, cross-ID reordering and interleaving.
        best-effort frame resumed after the ring read and bit-exact
      - ``fv_venc_enc_rt_held_ring_multicam``, ``fv_venc_enc_rt_held_ring_sensor``,
        ``fv_venc_enc_rt_held_ring_s8_multicam``, ``fv_venc_enc_rt_held_ring_s8_sensor``
+     - top
+     - registered
+   * - Real-time frames started within the current one-row slice plus 1,500 cycles of their
+       doorbells while one best-effort channel with 16 staging slots and a full bitstream ring
+       is preempted group by group, 100-cycle read latency: its runs hold their tags until the
+       ring is read, and the tag reserve keeps tags for the real-time frames
+     - best-effort 128x256 noise IDR frame at QP 10 (four groups), CH_STG_SLOT_CNT 16,
+       4,096-byte ring, one-row slices, CH_BS_RD_PTR not moved; six real-time 16x16 frames (I,
+       then P), each rung once the one before has completed, early in a best-effort group or
+       once the best-effort channel has stopped; the ring read 30,000 cycles after the last
+       doorbell: T_START (src taking the frame's first MB; the status area's T_START agrees)
+       against 1,500 after the end of the group in progress at the doorbell (or the doorbell),
+       every real-time frame complete before the ring read, at most FV_TAG_BE best-effort table
+       entries valid (harness probe), the best-effort frame resumed after the ring read and
+       bit-exact
+     - ``fv_venc_enc_rt_tag_s16_multicam``, ``fv_venc_enc_rt_tag_s16_sensor``
      - top
      - registered
    * - Slice NAL unit in memory with its interrupt within 2,500 cycles of its last MB entering

@@ -107,4 +107,5 @@ dv/tests/fv_venc_enc_rt_start_p_test.sv
 dv/tests/fv_venc_enc_grp_first_test.sv
 dv/tests/fv_venc_enc_held_abort_test.sv
 dv/tests/fv_venc_enc_rt_held_ring_test.sv
+dv/tests/fv_venc_enc_rt_tag_s16_test.sv
 dv/tests/tb_fv_venc_top.sv

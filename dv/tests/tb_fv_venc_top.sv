@@ -13,7 +13,7 @@
 // slice_row|slice_group|slice_frame|pan|axi_random|ring_wrap_ep|ring_full|dbf_idc|qp|ipb|
 // ipb_mix|dbf_pic|i16|perf|lat100|bus_error|abort|abort_recw|big_slice|stab_abort|
 // stab_bus_error|ref_i|rc|regul|regwin|axi_limits|soft_rst|rt_start|rt_start_p|grp_first|
-// held_abort|rt_held_ring>.
+// held_abort|rt_held_ring|rt_tag_s16>.
 // For perf, three probes report to the test (fv_venc_enc_perf_test): each MB's coarse-search
 // entry (the src_ime_mb handshake inside fv_venc_pipe), nal's slice-done records (nal_sch_sdn,
 // ABT = 0) and the APB-domain event records that set CH_INT_STATUS.SLICE_DONE (at the next PCLK
@@ -30,8 +30,10 @@
 // (RUN_LAST), st_wait_rt, the CH_DESC_HEAD copies and, every cycle, whether a group's last MB is
 // held with d16_ok of its channel 0 and whether a best-effort P or B run is in the group wait of
 // a later group with d16_ok 0 (fv_sch_seq states Q_EMIT and Q_GWAIT); a tenth samples the
-// channel switch points (cg_switch) from the MB commands src takes. They observe the design and
-// drive nothing.
+// channel switch points (cg_switch) from the MB commands src takes; an eleventh hands the
+// real-time start test with 16 staging slots (rt_tag_s16) every MB command taken by src and the
+// number of valid frame-parameter table entries of best-effort runs (CLS 0) at each change. They
+// observe the design and drive nothing.
 `timescale 1ns / 1ps
 
 `ifdef FV_CFG_SENSOR
@@ -379,6 +381,31 @@ module tb_fv_venc_top;
                                int'(probe_mbc_data[FV_MBH_MBY_LSB+:FV_MBH_MBY_W]), vif.core_cycle);
   end
 
+  // MB commands taken by src and best-effort table entries valid, for the real-time start test
+  // with 16 staging slots
+  fv_venc_enc_rt_tag_s16_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) rt_tag_s16_test;
+  int probe_be_tags;
+  int probe_be_tags_seen;
+
+  always @(posedge vif.core_clk) begin
+    if (rt_tag_s16_test != null) begin
+      if (probe_mbc_take)
+        rt_tag_s16_test.mb_dispatch(int'(probe_mbc_data[FV_MBH_CH_LSB+:FV_MBH_CH_W]),
+                                    int'(probe_mbc_data[FV_MBH_FLG_LSB+:FV_MBH_FLG_W]),
+                                    probe_mbc_data[FV_MBH_FLG_LSB+FV_MBF_FRM_FIRST],
+                                    int'(probe_mbc_data[FV_MBH_MBY_LSB+:FV_MBH_MBY_W]),
+                                    vif.core_cycle);
+      probe_be_tags = 0;
+      for (int t = 0; t < FV_TAG_N; t++)
+      if (u_dut.u_venc.sch_ftab_vld[t] &&
+          u_dut.u_venc.sch_ftab[t*FV_FTB_W+FV_FTB_CLS_LSB+:FV_FTB_CLS_W] == FV_CLS_BE)
+        probe_be_tags++;
+      if (probe_be_tags != probe_be_tags_seen)
+        rt_tag_s16_test.be_tags(probe_be_tags, vif.core_cycle);
+      probe_be_tags_seen = probe_be_tags;
+    end
+  end
+
   always @(posedge vif.core_clk) begin
     if (enc_cur != null && probe_grp_take)
       enc_cur.grp_event(
@@ -568,6 +595,10 @@ module tb_fv_venc_top;
       "rt_held_ring": begin
         rt_held_test = new(vif, axi, apb, cfg, name);
         enc_test     = rt_held_test;
+      end
+      "rt_tag_s16": begin
+        rt_tag_s16_test = new(vif, axi, apb, cfg, name);
+        enc_test        = rt_tag_s16_test;
       end
       default: found = 1'b0;
     endcase
