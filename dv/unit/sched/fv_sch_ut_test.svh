@@ -392,7 +392,7 @@ class fv_sch_ut_test;
         bit end_ok;
         if (i >= got_ch.size() || got_ch[i] != cur) begin
           fv_sch_ut_log::error($sformatf(
-                               "wrr: run %0d of channel %0d, expected channel %0d (runs %p groups %p)",
+                               "wrr: run %0d of channel %0d, expected %0d (runs %p groups %p)",
                                i,
                                (i < got_ch.size()) ? got_ch[i] : -1,
                                cur,
