@@ -341,13 +341,21 @@ The hardest units have testbenches of their own; expected values come from the r
        overflow, frame ordering, status registers, interrupt records; phase held: a best-effort
        run whose next group's staging slots (full ring) or belt offset (late motion reports) do
        not come ends at the group or holds its last MB, and a real-time frame rung then starts
-       within the bound of doc/sched.rst (real-time start latency) before they come
+       within the bound of doc/sched.rst (real-time start latency) before they come; tag
+       reserve: at most FV_TAG_BE valid table entries of best-effort runs in every cycle, a tag
+       valid while its run's done reports are due, the quantum rule counting a waiting
+       best-effort frame only while a best-effort tag is free; phase tags: best-effort runs
+       whose RLAST slice reports the nal model holds (full rings) keep their tags, real-time
+       frames rung then start within the bound, every frame completes once the reports come
      - short last groups, one-MB-wide, one-row, widest and tallest frames; slices of a row, a
        group, the frame, the default; d16 -6 to +6; every FSTAT code; deadlines across the
        signed wrap; quanta 1 to 3; a failing descriptor during a best-effort run; a dropped
        fetched descriptor; CH_STG_SLOT_CNT 4, 5 and 8 with the slot frees held; a P frame with
-       its motion reports held
-     - ``fv_sch_cmd_multicam``, ``fv_sch_cmd_sensor``
+       its motion reports held; four best-effort channels (sensor-node: one, resumed at every
+       group) holding tags behind held reports, a run that goes on past its quantum as no
+       best-effort tag is free, three real-time frames in a row
+     - ``fv_sch_cmd_multicam``, ``fv_sch_cmd_sensor``; ``fv_sch_cmd_tags_multicam``,
+       ``fv_sch_cmd_tags_sensor`` (phase tags alone)
      - sv
      - registered
    * - Command processor testbench self-test: a wrong row QP, wrong-sign motion reports, a
@@ -570,6 +578,15 @@ its output must equal the reconstruction read back from memory.
        restored, DBF_IDC 0) and bit-exact; the real-time start rows above give the checks
      - ``fv_venc_enc_rt_held_ring_multicam``, ``fv_venc_enc_rt_held_ring_sensor``,
        ``fv_venc_enc_rt_held_ring_s8_multicam``, ``fv_venc_enc_rt_held_ring_s8_sensor``
+     - top
+     - registered
+   * - Preemption, group by group, of a best-effort channel with 16 staging slots whose
+       bitstream ring stays full (race)
+     - its runs end at the real-time doorbells and each resumption takes a new tag, until the
+       tag reserve holds it (FV_TAG_BE best-effort tags, RING_STALL and PREEMPTED at a later
+       doorbell); resumed after the ring read (DBF_IDC 0) and bit-exact; the real-time start row
+       below gives the checks
+     - ``fv_venc_enc_rt_tag_s16_multicam``, ``fv_venc_enc_rt_tag_s16_sensor``
      - top
      - registered
    * - Group switch with old-segment reads in flight (race)
@@ -869,6 +886,22 @@ of cycles, cross-ID reordering and interleaving.
        ring read; every best-effort frame preempted, resumed after the ring read and bit-exact
      - ``fv_venc_enc_rt_tag_multicam``, ``fv_venc_enc_rt_tag_sensor``,
        ``fv_venc_enc_rt_tag_b_multicam``, ``fv_venc_enc_rt_tag_b_sensor``
+     - top
+     - registered
+   * - Real-time frames started within the current one-row slice plus 1,500 cycles of their
+       doorbells while one best-effort channel with 16 staging slots and a full bitstream ring
+       is preempted group by group, 100-cycle read latency: its runs hold their tags until the
+       ring is read, and the tag reserve keeps tags for the real-time frames
+     - best-effort 128x256 noise IDR frame at QP 10 (four groups), CH_STG_SLOT_CNT 16,
+       4,096-byte ring, one-row slices, CH_BS_RD_PTR not moved; six real-time 16x16 frames (I,
+       then P), each rung once the one before has completed, early in a best-effort group or
+       once the best-effort channel has stopped; the ring read 30,000 cycles after the last
+       doorbell: T_START (src taking the frame's first MB; the status area's T_START agrees)
+       against 1,500 after the end of the group in progress at the doorbell (or the doorbell),
+       every real-time frame complete before the ring read, at most FV_TAG_BE best-effort table
+       entries valid (harness probe), the best-effort frame resumed after the ring read and
+       bit-exact
+     - ``fv_venc_enc_rt_tag_s16_multicam``, ``fv_venc_enc_rt_tag_s16_sensor``
      - top
      - registered
    * - Slice NAL unit in memory with its interrupt within 2,500 cycles of its last MB entering

@@ -13,7 +13,7 @@
 // slice_row|slice_group|slice_frame|pan|axi_random|ring_wrap_ep|ring_full|dbf_idc|qp|ipb|
 // ipb_mix|dbf_pic|i16|perf|lat100|bus_error|abort|abort_recw|big_slice|stab_abort|
 // stab_bus_error|ref_i|rc|regul|regwin|regul_low|axi_limits|soft_rst|rt_start|rt_start_p|
-// grp_first|held_abort|rt_held_ring|rt_tag|abort_late_b>.
+// grp_first|held_abort|rt_held_ring|rt_tag|rt_tag_s16|abort_late_b>.
 // For perf, three probes report to the test (fv_venc_enc_perf_test): each MB's coarse-search
 // entry (the src_ime_mb handshake inside fv_venc_pipe), nal's slice-done records (nal_sch_sdn,
 // ABT = 0) and the APB-domain event records that set CH_INT_STATUS.SLICE_DONE (at the next PCLK
@@ -39,7 +39,10 @@
 // frame-parameter table's valid entries of best-effort runs (sch_ftab_vld and CLS) with their
 // channels; a thirteenth hands the test of late reconstruction-write responses after an abort
 // (fv_venc_enc_abort_late_b_test), every core cycle, the request handshake, write response and
-// mem's ready of dbf's RECW client port. They observe the design and drive nothing.
+// mem's ready of dbf's RECW client port; a fourteenth hands the real-time start test with 16
+// staging slots (rt_tag_s16) every MB command taken by src and the number of valid
+// frame-parameter table entries of best-effort runs (CLS 0) at each change. They observe the
+// design and drive nothing.
 `timescale 1ns / 1ps
 
 `ifdef FV_CFG_SENSOR
@@ -458,6 +461,31 @@ module tb_fv_venc_top;
     probe_tag_be_seen <= probe_tag_be;
   end
 
+  // MB commands taken by src and best-effort table entries valid, for the real-time start test
+  // with 16 staging slots
+  fv_venc_enc_rt_tag_s16_test #(DataW, AddrW, IdW, CFG_MAX_RD_OUT, CFG_MAX_WR_OUT) rt_tag_s16_test;
+  int probe_be_tags;
+  int probe_be_tags_seen;
+
+  always @(posedge vif.core_clk) begin
+    if (rt_tag_s16_test != null) begin
+      if (probe_mbc_take)
+        rt_tag_s16_test.mb_dispatch(int'(probe_mbc_data[FV_MBH_CH_LSB+:FV_MBH_CH_W]),
+                                    int'(probe_mbc_data[FV_MBH_FLG_LSB+:FV_MBH_FLG_W]),
+                                    probe_mbc_data[FV_MBH_FLG_LSB+FV_MBF_FRM_FIRST],
+                                    int'(probe_mbc_data[FV_MBH_MBY_LSB+:FV_MBH_MBY_W]),
+                                    vif.core_cycle);
+      probe_be_tags = 0;
+      for (int t = 0; t < FV_TAG_N; t++)
+      if (u_dut.u_venc.sch_ftab_vld[t] &&
+          u_dut.u_venc.sch_ftab[t*FV_FTB_W+FV_FTB_CLS_LSB+:FV_FTB_CLS_W] == FV_CLS_BE)
+        probe_be_tags++;
+      if (probe_be_tags != probe_be_tags_seen)
+        rt_tag_s16_test.be_tags(probe_be_tags, vif.core_cycle);
+      probe_be_tags_seen = probe_be_tags;
+    end
+  end
+
   always @(posedge vif.core_clk) begin
     if (enc_cur != null && probe_grp_take)
       enc_cur.grp_event(
@@ -659,6 +687,10 @@ module tb_fv_venc_top;
       "rt_tag": begin
         rt_tag_test = new(vif, axi, apb, cfg, name);
         enc_test    = rt_tag_test;
+      end
+      "rt_tag_s16": begin
+        rt_tag_s16_test = new(vif, axi, apb, cfg, name);
+        enc_test        = rt_tag_s16_test;
       end
       default: found = 1'b0;
     endcase
