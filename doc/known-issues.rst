@@ -259,6 +259,19 @@ Weaknesses
 - sched: while a best-effort choice is held back by the tag reserve the start engine pre-checks
   other descriptors, so a real-time frame that the arbiter does not offer yet may start one
   pre-check (about 14 cycles) later.
+- sched, sensor-node: switch points are group boundaries and sensor-node codes the four rows of
+  a group in turn, so a real-time frame rung early in a best-effort group waits for the rest of
+  the group, several one-row slices: 24,638 to 26,486 cycles after the doorbell in
+  ``fv_venc_enc_rt_tag_s16_sensor`` (within 833 of the group's end). The tests measure from the
+  end of the group in progress, as doc/sched.rst (real-time start latency) states the rule; the
+  requirement's bound with four best-effort channels applies to multi-camera, the configuration
+  with eight channels.
+- command processor unit test, phase tags: its nal model withholds the best-effort runs' RLAST
+  slice reports but lets slot frees through, so the held frames keep asking to resume (a full
+  ring also stops the frees); the quantum check accepts either outcome when a best-effort tag
+  comes free inside the issue window of the group's last MB, and the case of a waiting frame
+  that does not count for lack of a tag is reached at sensor-node only in phase wrr on some
+  seeds.
 - ``fv_venc_enc_rt_tag_sensor`` and ``_b_sensor``: sensor-node has two channels, so these run one
   best-effort channel with CH_STG_SLOT_CNT 16 preempted group by group (the issue's second case)
   rather than four or two best-effort channels; with the tag reserve both stop after two runs and
