@@ -273,9 +273,9 @@ Weaknesses
   that does not count for lack of a tag is reached at sensor-node only in phase wrr on some
   seeds.
 - ``fv_venc_enc_rt_tag_sensor`` and ``_b_sensor``: sensor-node has two channels, so these run one
-  best-effort channel with CH_STG_SLOT_CNT 16 preempted group by group (the issue's second case)
-  rather than four or two best-effort channels; with the tag reserve both stop after two runs and
-  differ only in frame height.
+  best-effort channel with CH_STG_SLOT_CNT 16 preempted group by group rather than four or two
+  best-effort channels; with the tag reserve both stop after two runs and differ only in frame
+  height.
 - sched: a continuing best-effort run holds its group's last MB until the belt offset of the
   group is final, so that MB enters the pipeline later than before by the wait (0 at
   multi-camera in every top-level run, up to a few hundred cycles at sensor-node, where d16

@@ -313,26 +313,26 @@ SKIPPED_LATE).
 The token-bucket regulator of a channel holds the channel's AXI requests (reads and writes, all
 clients, each counted as burst length times beat bytes) at most 5% above its byte budget,
 ``CH_REG_RATE`` / 256 x 10,000 bytes, over every 10,000 core cycles, for every value the map
-accepts. A channel that always has requests waiting moves g / 256 bytes per core cycle, with
-g = ``CH_REG_RATE`` - max(0, K - floor(3 ``CH_REG_RATE`` / 64)) and K = 14 / 7 (multi-camera /
-sensor-node): the full rate from ``CH_REG_RATE`` 299 / 150, within 5% below the budget
-(g >= 0.95 ``CH_REG_RATE``) from 150 / 80, and below those values g / ``CH_REG_RATE`` of it:
-59.4% / 81.3% at 32 and 82.8% / 93.8% at 64. There the requirement's 5% below the budget is not
-met (doc/known-issues.rst): a burst of the maximum length is 41% / 20% of the budget at 32, so a
-regulator of whole bursts cannot hold every window both within 5% above and a sustained share
-within 5% below. ``CH_REG_RATE`` = 0 disables the regulator; other values below ``REG_RATE_MIN`` (32,
-1/8 byte per core cycle) give ``PSLVERR`` (rule 4): there the budget of 10,000 cycles is too
-close to one burst of the maximum length (512 bytes in multi-camera, 256 in sensor-node) for
-the bucket to keep a useful gain. ``CH_REG_DEPTH`` takes any value; the port holds the bucket's
-capacity at most at 7/4 x ``CH_REG_RATE`` bytes (what the rate gives in 448 core cycles) minus
-that burst, but not below two beats unless ``CH_REG_DEPTH`` is smaller: the part of the 5% that
-a maximal burst leaves. The bucket gains g / 256 bytes per core cycle (above). A request is issued only while the bucket is not negative and takes its size from it; a
-request larger than the bucket can therefore always go out, and its debt is paid back before
-the next request of the channel. A regulated channel issues reads and writes in alternate core
-cycles. The exact rule and the arithmetic of the bound are in doc/mem.rst (regulators). The
-bound holds at the AXI address transfers while the interconnect keeps AWREADY and ARREADY high.
-A write of ``CH_REG_DEPTH``, or one that changes ``CH_REG_RATE``, refills the bucket; a window
-that holds the refill may hold the capacity once more.
+accepts. A channel that always has requests waiting moves g / 256 bytes per core cycle, with g =
+``CH_REG_RATE`` - max(0, K - floor(3 ``CH_REG_RATE`` / 64)) and K = 14 / 7 (multi-camera /
+sensor-node): the full rate from ``CH_REG_RATE`` 299 / 150, within 5% below the budget (g >= 0.95
+``CH_REG_RATE``) from 150 / 80, and below those values g / ``CH_REG_RATE`` of it: 59.4% / 81.3% at
+32 and 82.8% / 93.8% at 64. There the requirement's 5% below the budget is not met
+(doc/known-issues.rst): a burst of the maximum length is 41% / 20% of the budget at 32, so a
+regulator of whole bursts cannot hold every window both within 5% above and a sustained share within
+5% below. ``CH_REG_RATE`` = 0 disables the regulator; other values below ``REG_RATE_MIN`` (32, 1/8
+byte per core cycle) give ``PSLVERR`` (rule 4): there the budget of 10,000 cycles is too close to
+one burst of the maximum length (512 bytes in multi-camera, 256 in sensor-node) for the bucket to
+keep a useful gain. ``CH_REG_DEPTH`` takes any value; the port holds the bucket's capacity at most
+at 7/4 x ``CH_REG_RATE`` bytes (what the rate gives in 448 core cycles) minus that burst, but not
+below two beats unless ``CH_REG_DEPTH`` is smaller: the part of the 5% that a maximal burst leaves.
+The bucket gains g / 256 bytes per core cycle (above). A request is issued only while the bucket is
+not negative and takes its size from it; a request larger than the bucket can therefore always go
+out, and its debt is paid back before the next request of the channel. A regulated channel issues
+reads and writes in alternate core cycles. The exact rule and the arithmetic of the bound are in
+doc/mem.rst (regulators). The bound holds at the AXI address transfers while the interconnect keeps
+AWREADY and ARREADY high. A write of ``CH_REG_DEPTH``, or one that changes ``CH_REG_RATE``, refills
+the bucket; a window that holds the refill may hold the capacity once more.
 
 Error capture
 =============
