@@ -290,21 +290,21 @@ best-effort one. NUM_CH is checked at elaboration (1 to 8).
 Frame start and descriptor checks (fv_sch_start)
 ------------------------------------------------
 
-When the MB sequencer has no run and a tag is free for the choice (tag reserve, below), the
-engine takes the arbiter's choice (the earliest-deadline real-time candidate, else the
-best-effort one) if that channel is still a candidate. A best-effort choice is not taken while a real-time frame waits that the arbiter does
-not offer yet (``st_wait_rt`` below: its descriptor fetch is open, or its candidate is still in
-the comparator tree). A checked best-effort start commits (writes the table entry) only when the
-run's first MB would be dispatched at once: every MB command issued so far has been taken by src
-(the header register and the src FIFO are empty), the rfc and nbr FIFOs have room and src takes
-a command (``seq_disp_ok``, registered). Until then it waits, and it is given up when a
-real-time frame has started to wait or the channel is no longer a candidate. A real-time start
+When the MB sequencer has no run and a tag is free for the choice (tag reserve, below), the engine
+takes the arbiter's choice (the earliest-deadline real-time candidate, else the best-effort one) if
+that channel is still a candidate. A best-effort choice is not taken while a real-time frame waits
+that the arbiter does not offer yet (``st_wait_rt`` below: its descriptor fetch is open, or its
+candidate is still in the comparator tree). A checked best-effort start commits (writes the table
+entry) only when the run's first MB would be dispatched at once: every MB command issued so far has
+been taken by src (the header register and the src FIFO are empty), the rfc and nbr FIFOs have room
+and src takes a command (``seq_disp_ok``, registered). Until then it waits, and it is given up when
+a real-time frame has started to wait or the channel is no longer a candidate. A real-time start
 commits at once, as it is never given up: its MBs queue behind those of the previous run. The
 round-robin grant is taken only when a best-effort choice commits (table write or immediate
-completion), so a start given up keeps its turn. So a best-effort run is committed shortly
-before its first MB is dispatched, and a real-time frame whose doorbell comes before that commit
-starts before it (Real-time start latency, below). The engine reads the first 96 bytes of the
-slot (six beats at 128 bits) into registers, then checks in two registered stages:
+completion), so a start given up keeps its turn. So a best-effort run is committed shortly before
+its first MB is dispatched, and a real-time frame whose doorbell comes before that commit starts
+before it (Real-time start latency, below). The engine reads the first 96 bytes of the slot (six
+beats at 128 bits) into registers, then checks in two registered stages:
 
 1. W_mb and H_mb (CROP_W and CROP_H rounded up to 16), CROP_X + CROP_W, DEADLINE - TICK, the
    effective slice height (CTRL.SLICE_H, or CH_STREAM.SLICE_H for code 3), the descriptor's
@@ -349,12 +349,12 @@ start engine is serial and the count includes the entry it has just written (the
 bit rises two cycles after the write, before the engine can take its next choice), so the
 bound is never exceeded; the bound checker asserts it (``a_be_tags``).
 
-Pre-checks. While the sequencer is busy or no tag is free for the choice, the engine checks the fetched
-descriptors of the other candidates (lowest channel first, no tag, no table write): a failing
-descriptor completes at once as above; a passing one is marked and is not pre-checked again
-while it stays in its slot. A marked descriptor starts when the arbiter chooses it, and is
-checked again then (the late-skip test depends on the time). So a bad descriptor never waits
-for another channel's frame.
+Pre-checks. While the sequencer is busy or no tag is free for the choice, the engine checks the
+fetched descriptors of the other candidates (lowest channel first, no tag, no table write): a
+failing descriptor completes at once as above; a passing one is marked and is not pre-checked again
+while it stays in its slot. A marked descriptor starts when the arbiter chooses it, and is checked
+again then (the late-skip test depends on the time). So a bad descriptor never waits for another
+channel's frame.
 
 Waiting frames (``st_wait_rt``, ``st_wait_be``, registered), for the choice above and the
 sequencer's run-end decision (below). A real-time channel waits from its doorbell: its
@@ -577,33 +577,33 @@ Real-time start latency
 -----------------------
 
 T_START of a frame is the dispatch of its first MB: the cycle src takes its MB command. A
-best-effort group is in progress from its run's commit (the table write of a best-effort start)
-or a continuing run's decision (the issue of the previous group's last MB) to the dispatch of its
-last MB; its end is the dispatch of its last MB. At multi-camera the four one-row slices of a
-group are coded together and end with the group. Rule: a real-time frame whose doorbell reaches
-the command processor (its CH_DESC_HEAD copy changes) while a best-effort group is in progress,
-or while none is and no best-effort run has been committed, starts before any further
-best-effort group. The best-effort run ends at the group in progress, for its quantum or because
-the real-time frame already waits when the group's last MB is issued (for a run that would
-continue, that is where the MB is dispatched, or later while it is held for the next group's
-slots or belt offset: run end, above); a best-effort start not yet committed is given up; and the
-real-time run starts once the sequencer has issued that last MB and the real-time descriptor has
-been fetched and checked. Its first MB then follows the group's last MB to src, or, when no group is
-in progress, is dispatched after its descriptor fetch (one read on client desc: 100 AXI cycles of
-read latency and the crossings), the start engine's latency, the group-start event and the row QP
-answer. A best-effort run is committed, or continued past a group, only when that group can start
-at once, so the interval between a commit or a continuing decision and the group's first MB is
-fixed (the group-start event 7 cycles after a commit, 4 after a continuing decision, then the row
-QP request and its answer and 3 cycles, Latencies below), and a real-time frame rung in it waits
-for that one group. At multi-camera that is well within the current one-row slice plus 1,500
-cycles of the doorbell; at sensor-node (64-bit port, four reads outstanding) the real-time
-frame's first MB may also wait for a src slot after the group's end, about one MB fetch at
-100-cycle reads, which brings it close to the 1,500 (below). The top-level tests
-``fv_venc_enc_rt_start_multicam`` (quantum 1, one-group frames),
-``fv_venc_enc_rt_start_q2_multicam`` (quantum 2, two-group frames), ``fv_venc_enc_rt_start_p_*``
-(best-effort IDR, P and B frames, quanta 1 and 2) and ``fv_venc_enc_rt_held_ring_*`` (a
-best-effort channel whose bitstream ring stays full, so that its next group's staging slots do
-not come free), ``fv_venc_enc_rt_tag_*`` (best-effort runs holding tags behind full rings) check the bound with 100-cycle reads; ``make perf`` measures it
+best-effort group is in progress from its run's commit (the table write of a best-effort start) or
+a continuing run's decision (the issue of the previous group's last MB) to the dispatch of its last
+MB; its end is the dispatch of its last MB. At multi-camera the four one-row slices of a group are
+coded together and end with the group. Rule: a real-time frame whose doorbell reaches the command
+processor (its CH_DESC_HEAD copy changes) while a best-effort group is in progress, or while none
+is and no best-effort run has been committed, starts before any further best-effort group. The
+best-effort run ends at the group in progress, for its quantum or because the real-time frame
+already waits when the group's last MB is issued (for a run that would continue, that is where the
+MB is dispatched, or later while it is held for the next group's slots or belt offset: run end,
+above); a best-effort start not yet committed is given up; and the real-time run starts once the
+sequencer has issued that last MB and the real-time descriptor has been fetched and checked. Its
+first MB then follows the group's last MB to src, or, when no group is in progress, is dispatched
+after its descriptor fetch (one read on client desc: 100 AXI cycles of read latency and the
+crossings), the start engine's latency, the group-start event and the row QP answer. A best-effort
+run is committed, or continued past a group, only when that group can start at once, so the
+interval between a commit or a continuing decision and the group's first MB is fixed (the
+group-start event 7 cycles after a commit, 4 after a continuing decision, then the row QP request
+and its answer and 3 cycles, Latencies below), and a real-time frame rung in it waits for that one
+group. At multi-camera that is well within the current one-row slice plus 1,500 cycles of the
+doorbell; at sensor-node (64-bit port, four reads outstanding) the real-time frame's first MB may
+also wait for a src slot after the group's end, about one MB fetch at 100-cycle reads, which brings
+it close to the 1,500 (below). The top-level tests ``fv_venc_enc_rt_start_multicam`` (quantum 1,
+one-group frames), ``fv_venc_enc_rt_start_q2_multicam`` (quantum 2, two-group frames),
+``fv_venc_enc_rt_start_p_*`` (best-effort IDR, P and B frames, quanta 1 and 2) and
+``fv_venc_enc_rt_held_ring_*`` (a best-effort channel whose bitstream ring stays full, so that its
+next group's staging slots do not come free), ``fv_venc_enc_rt_tag_*`` (best-effort runs holding
+tags behind full rings) check the bound with 100-cycle reads; ``make perf`` measures it
 (``fv_venc_enc_rt_start_perf_multicam``).
 
 Context state
