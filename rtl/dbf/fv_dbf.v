@@ -372,13 +372,31 @@ module fv_dbf #(
     .rd_data(dbf_pd_q)
   );
 
-  // line buffer: MB column x, word w at 8 x + w (the save-area record layout)
+  // line buffer: MB column x, word w at 8 x + w (the save-area record layout). The write port
+  // is registered (the write lands one edge after the state that makes it), so that the
+  // address and data that fan out to every macro of the array leave flip-flops; a read of a
+  // word comes at least two edges after the edge that writes it (doc/dbf.rst, line buffer).
   reg              dbf_lb_rd;
   reg  [LB_AW-1:0] dbf_lb_raddr;
   reg              dbf_lb_we;
   reg  [LB_AW-1:0] dbf_lb_waddr;
   reg  [    127:0] dbf_lb_wdata;
+  reg              dbf_lb_we_q;
+  reg  [LB_AW-1:0] dbf_lb_waddr_q;
+  reg  [    127:0] dbf_lb_wdata_q;
   wire [    127:0] dbf_lb_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dbf_lb_we_q <= 1'b0;
+    else dbf_lb_we_q <= dbf_lb_we;
+  end
+
+  always @(posedge clk) begin
+    if (dbf_lb_we) begin
+      dbf_lb_waddr_q <= dbf_lb_waddr;
+      dbf_lb_wdata_q <= dbf_lb_wdata;
+    end
+  end
 
   fv_ram_1r1w #(
     .WIDTH (128),
@@ -386,9 +404,9 @@ module fv_dbf #(
     .ADDR_W(LB_AW)
   ) u_line (
     .clk    (clk),
-    .wr_en  (dbf_lb_we),
-    .wr_addr(dbf_lb_waddr),
-    .wr_data(dbf_lb_wdata),
+    .wr_en  (dbf_lb_we_q),
+    .wr_addr(dbf_lb_waddr_q),
+    .wr_data(dbf_lb_wdata_q),
     .rd_en  (dbf_lb_rd),
     .rd_addr(dbf_lb_raddr),
     .rd_data(dbf_lb_q)
