@@ -554,18 +554,25 @@ clocks, no buffering of high-fanout nets and no hold repair (both come with the 
 setup at the slow corner, hold at the fast corner:
 
 - Netlists: a complete bottom-up ``make synth SYNTH_CONFIGS=multicam SYNTH_JOBS=3`` run (every
-  unit and the top level synthesized with its instance's parameters, 90 minutes, fv_md 80 of
-  them, both corners timed) of the tree before the sequencer's group readiness (doc/sched.rst,
-  run end); then fv_sch_cmd, the only unit whose RTL changed since, synthesized again by the same
-  ORFS step with the other units' netlists kept (a run's stamp covers every source of the
-  configuration, so ``make synth`` itself would have synthesized all of them again), and the
-  assembled design timed again by the OpenSTA and summary steps of syn/fv_synth.py. The
-  sensor-node configuration is not synthesized.
+  unit and the top level synthesized with its instance's parameters, about two hours at three
+  jobs on a loaded machine, fv_md most of it, both corners timed) of the tree before the tag
+  reserve (doc/sched.rst) and the deblocking filter's tag-FIFO wait and registered line-buffer
+  write port (doc/dbf.rst); then fv_sch_cmd, fv_dbf and fv_nal, the units whose RTL changed
+  since, synthesized again by the same ORFS step with the other units' netlists kept (a run's
+  stamp covers every source of the configuration, so ``make synth`` itself would have
+  synthesized all of them again), and the assembled design timed again by the OpenSTA and
+  summary steps of syn/fv_synth.py. The sensor-node configuration is not synthesized.
+- A first re-synthesis of fv_dbf with the tag-FIFO wait alone missed setup by -13.7 ps (32
+  endpoints), from the state register through the write-address multiplexer of the line buffer,
+  whose last gate drove the write addresses of all 32 macros (160 fF); the tree before had
+  +76.1 ps on that path. The line buffer's write port is now registered (doc/dbf.rst), and that
+  path is no longer among the worst 2,000 core_clk endpoints of the assembled design.
 - Assembled design, setup (slow corner): core_clk +40.1 ps (inside tq, u_mbdp.u_fwd4's output
   valid into the quantizer's product registers), axi_aclk +1,397.6 ps (m_axi_rvalid to the R
-  FIFO), PCLK +6,029.2 ps; no violating endpoint among the worst 2,000 of each path group.
-  The registers of fv_sch_cmd have at least +432.2 ps (the sequencer) and +449.7 ps (the start
-  engine), from OpenSTA's report_checks to their inputs on the same assembled design. Every
+  FIFO), PCLK +6,029.2 ps; no violating endpoint among the worst 2,000 of each path group. No
+  endpoint inside fv_sch_cmd, fv_dbf or fv_nal is among the worst 2,000 core_clk endpoints, so
+  each has more than +294.3 ps (the 2,000th); those three units were not timed alone with
+  their new netlists (the units-alone figures below are of the netlists before). Every
   crossing constraint found its registers and no path between two domains runs outside the
   crossing cells.
 - Assembled design, hold (fast corner): misses at core_clk -22.0 ps, axi_aclk -5.8 ps and PCLK

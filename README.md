@@ -134,7 +134,7 @@ each row:
 | Deblocking, cycles per MB (budget 200) | 126.7 | unit bench | `make test` (`fv_dbf`) |
 | Mutants killed | 29 of 30, 1 waived | | `make mutants` |
 | `.ci/run` wall time on a clean clone, two cores / six cores (`taskset`) | 1,451 s on eight cores beside a `make perf` run (lint 96, test 965 with 196 passed, 0 failed and 7 known failures, elab 110, coverage 2, formal 2, mutants 276); earlier trees: 3,323 s on two cores, 1,245 s on six | | `.ci/run` |
-| Timing of the multi-camera configuration assembled from its unit netlists, syn/fv_venc.sdc | setup at the slow corner: core +40.1, AXI +1,397.6, APB +6,029.2 ps; hold at the fast corner: core -22.0, AXI -5.8, APB -1.5 ps, missed (registers into RAM macros and input ports, before the layout flow's hold repair); no path between two domains outside the crossing cells | | `make synth` (complete bottom-up run, fv_sch_cmd synthesized again after its last change, `doc/known-issues.rst`) |
+| Timing of the multi-camera configuration assembled from its unit netlists, syn/fv_venc.sdc | setup at the slow corner: core +40.1, AXI +1,397.6, APB +6,029.2 ps; hold at the fast corner: core -22.0, AXI -5.8, APB -1.5 ps, missed (registers into RAM macros and input ports, before the layout flow's hold repair); no path between two domains outside the crossing cells | | `make synth` (complete bottom-up run, fv_sch_cmd, fv_dbf and fv_nal synthesized again after their last change, `doc/known-issues.rst`) |
 
 CH_REG_RATE 1 to 31 are refused (PSLVERR).
 
@@ -143,9 +143,10 @@ CH_REG_RATE 1 to 31 are refused (PSLVERR).
 Cells, flip-flops and memory macros of each unit's ORFS netlist, synthesized with the parameters
 of its instance (cells are standard cells, flip-flops included, macros excluded). The netlists
 are those of a complete bottom-up `make synth SYNTH_CONFIGS=multicam` run (every unit and the top
-level, 90 minutes at three jobs, fv_md 80 of them) of the tree before the sequencer's group
-readiness, with `fv_sch_cmd` synthesized again with it (the only RTL change since) and the
-assembled design timed again by the run's OpenSTA steps (`doc/known-issues.rst`, timing). The
+level, about two hours at three jobs, fv_md most of it) of the tree before the tag reserve and
+the deblocking filter's write-engine and line-buffer changes, with `fv_sch_cmd`, `fv_dbf` and
+`fv_nal` synthesized again (the units whose RTL changed since) and the assembled design timed
+again by the run's OpenSTA steps (`doc/known-issues.rst`, timing). The
 registers above 4 Kbit that stay in flip-flops (`make ff-arrays`) are listed in
 `doc/known-issues.rst`.
 
@@ -158,17 +159,17 @@ registers above 4 Kbit that stay in flip-flops (`make ff-arrays`) are listed in
 | `fv_rfc` (u_venc.u_pipe.u_rfc) | 452,997 | 75,854 | 128 | 1,048,576 |
 | `fv_tq_mb` (u_venc.u_pipe.u_tq) | 137,669 | 13,182 | 11 | 31,936 |
 | `fv_mc` (u_venc.u_pipe.u_mc) | 88,074 | 14,359 | 53 | 115,392 |
-| `fv_dbf` (u_venc.u_pipe.u_dbf) | 92,547 | 8,963 | 38 | 294,912 |
+| `fv_dbf` (u_venc.u_pipe.u_dbf) | 92,606 | 9,103 | 38 | 294,912 |
 | `fv_vlc` (u_venc.u_pipe.u_vlc) | 44,868 | 7,829 | 2 | 16,384 |
-| `fv_nal` (u_venc.u_pipe.u_nal) | 43,961 | 5,760 | 8 | 30,464 |
+| `fv_nal` (u_venc.u_pipe.u_nal) | 43,916 | 5,762 | 8 | 30,464 |
 | `fv_nbr` (u_venc.u_pipe.u_nbr) | 68,420 | 14,030 | 16 | 131,072 |
 | `fv_mem_port` (u_venc.u_mem_port) | 122,559 | 22,598 | 27 | 59,904 |
 | `fv_sch_regs` (u_venc.u_sch_regs) | 36,902 | 7,495 | 0 | 0 |
-| `fv_sch_cmd` (u_venc.u_sch_cmd) | 74,119 | 14,139 | 2 | 8,192 |
+| `fv_sch_cmd` (u_venc.u_sch_cmd) | 74,484 | 14,144 | 2 | 8,192 |
 | `fv_src` (u_venc.u_src) | 30,376 | 4,589 | 4 | 32,768 |
 | `fv_rc` (u_venc.u_rc) | 18,696 | 2,454 | 2 | 16,384 |
 | top level (reset synchronizers, wiring) | 27 | 8 | 0 | 0 |
-| **total** | 2,878,900 | 400,099 | 397 | 1,965,952 |
+| **total** | 2,879,279 | 400,246 | 397 | 1,965,952 |
 
 The timing of each unit synthesized on its own and of the assembled design, with the SDC's port
 delays, drive, load and clock uncertainty, is listed in `doc/known-issues.rst`.
