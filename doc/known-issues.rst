@@ -634,10 +634,12 @@ Checks not yet run
   response payloads at random while their valids stay low, where tb_fv_venc_top serves the AXI
   port with the memory agent, and the test class is written against that harness's interface.
 - CI time: ``.ci/run`` (make lint test elab coverage formal mutants) on a clean clone of this
-  tree on the eight-core machine, with a ``make perf`` run of another clone (two jobs) beside it
-  throughout: 1,451 s (lint 96 s, test 965 s with 196 passed, 0 failed and 7 known failures, elab
-  110 s, coverage 2 s, formal 2 s, mutants 276 s with 29 killed and 1 waived), under the
-  half-hour aim of the requirements. Not measured on this tree: a run on two cores (an earlier
+  tree's RTL and tests on the eight-core machine, with the last OpenSTA steps of a synthesis run
+  beside it for its first minutes: 1,457 s (lint 97 s, test 957 s with 211 passed, 0 failed and 7
+  known failures, elab 121 s, coverage 3 s, formal 2 s, mutants 273 s with 29 killed and 1
+  waived), under the half-hour aim of the requirements. An earlier run of the same tests (before
+  the line buffer's registered write port) beside a ``make perf`` run and three synthesis jobs
+  took 2,037 s. Not measured on this tree: a run on two cores (an earlier
   tree, with fewer tests, took 3,323 s there).
 - Top-level test times (``make test`` in a six-core run of an earlier tree): the 37 tests on the
   shared models take 556 s of run time together; the longest are ``fv_venc_enc_ipb_mix_sensor`` 49

@@ -133,7 +133,7 @@ each row:
 | Transform and reconstruction, cycles per MB (budget 200) | 109.0 | unit bench | `make test` (`fv_tq_mb`) |
 | Deblocking, cycles per MB (budget 200) | 126.7 | unit bench | `make test` (`fv_dbf`) |
 | Mutants killed | 29 of 30, 1 waived | | `make mutants` |
-| `.ci/run` wall time on a clean clone, two cores / six cores (`taskset`) | 1,451 s on eight cores beside a `make perf` run (lint 96, test 965 with 196 passed, 0 failed and 7 known failures, elab 110, coverage 2, formal 2, mutants 276); earlier trees: 3,323 s on two cores, 1,245 s on six | | `.ci/run` |
+| `.ci/run` wall time on a clean clone, two cores / six cores (`taskset`) | 1,457 s on eight cores (lint 97, test 957 with 211 passed, 0 failed and 7 known failures, elab 121, coverage 3, formal 2, mutants 273); earlier trees: 3,323 s on two cores, 1,245 s on six | | `.ci/run` |
 | Timing of the multi-camera configuration assembled from its unit netlists, syn/fv_venc.sdc | setup at the slow corner: core +40.1, AXI +1,397.6, APB +6,029.2 ps; hold at the fast corner: core -22.0, AXI -5.8, APB -1.5 ps, missed (registers into RAM macros and input ports, before the layout flow's hold repair); no path between two domains outside the crossing cells | | `make synth` (complete bottom-up run, fv_sch_cmd, fv_dbf and fv_nal synthesized again after their last change, `doc/known-issues.rst`) |
 
 CH_REG_RATE 1 to 31 are refused (PSLVERR).
