@@ -423,8 +423,10 @@ one-row slices, multi-camera):
   worst 4,044 (missed), P mean 1,708.5 worst 1,790 (met); 205.2 core cycles per MB; bit-exact.
 - ``fv_venc_enc_perf_frame_multicam`` (frame slices on a real-time channel): slice-done latency
   I 4,031 (missed), P 1,735 (met); 205.1 core cycles per MB; bit-exact.
-- ``make perf`` on this tree (every line of dv/tests_perf.list, one run at two jobs, 20
-  December; the P frame of ``fv_venc_enc_perf_b_multicam`` 224.8): the figures above and below
+- ``make perf`` on this tree before the line buffer's registered write port, which adds no cycle
+  to the deblocking filter's states (``fv_dbf`` 126.7 cycles per MB before and after; every line
+  of dv/tests_perf.list, one run at two jobs, 20 December; the P frame of
+  ``fv_venc_enc_perf_b_multicam`` 224.8): the figures above and below
   stand within 0.2 cycles per MB and a few tens of cycles of latency:
   ``fv_venc_enc_perf_multicam`` 205.3 (I 185.7, P 224.9), slice-done I worst 4,070, P worst
   1,787; ``fv_venc_enc_perf_b_multicam`` 223.2 (B 259.3); ``fv_venc_enc_perf_lat100_multicam``
